@@ -1,0 +1,332 @@
+..
+   ============================================================================
+   interface.rst
+   Port, register and behaviour specification
+   ============================================================================
+
+######################################
+Kohima-CFR Interface Specification
+######################################
+
+.. sectnum::
+   :depth: 3
+
+********
+Overview
+********
+
+Kohima-CFR is a peak-cancellation crest-factor reduction engine for a
+composite signal of up to eight carriers. It subtracts scaled and shifted
+copies of one composite cancellation pulse from the signal wherever the
+envelope exceeds a programmed threshold. The pulse is the weighted sum of
+per-carrier band-limited prototypes, so the clipping noise falls inside the
+carriers. A per-window control loop sets the carrier weights so that every
+carrier's EVM stays in proportion to its budget.
+
+The sample path is a fixed-latency pipeline of cancellation iterations. Each
+iteration interpolates its input by two for detection, qualifies peaks,
+assigns each accepted peak to a pulse generator, computes its complex
+correction and subtracts the sum of the running pulses from a delay-matched
+copy of its input. Once per window the control path updates the weights and
+builds the next composite pulse into the free one of two pulse banks.
+
+This document specifies everything that can be observed at the ports and
+registers. A fixed-point model written from it predicts every output sample,
+every peak decision and every register value bit for bit.
+
+Builds
+======
+
+The block has exactly two builds, selected at compile time. The large build is
+the default, and the define ``KCF_BUILD_SMALL`` selects the small one. The
+parameters of each build are given in the table below.
+
+==========================  ===========  ===========
+Parameter                   Large        Small
+==========================  ===========  ===========
+Samples per beat (L)        2            1
+Sample rate                 983.04 Msps  491.52 Msps
+Clock                       491.52 MHz   491.52 MHz
+Carriers (K)                8            4
+Iterations                  3            2
+Generators per iteration    8            6
+Beats per pulse             128          255
+Prototype slots             16           8
+Latency (beats)             480          478
+==========================  ===========  ===========
+
+*****
+Ports
+*****
+
+Port list
+=========
+
+All ports are synchronous to ``clk``. The ports are listed in the table below,
+with L the number of samples per beat.
+
+===================  =====  =========  =================================================
+Port                 Dir    Width      Description
+===================  =====  =========  =================================================
+``clk``              in     1          Clock, 491.52 MHz
+``rst_n``            in     1          Asynchronous reset, active low
+``s_axis_tvalid``    in     1          Input sample stream valid
+``s_axis_tready``    out    1          Input sample stream ready
+``s_axis_tdata``     in     32 L       Input samples, lane 0 in the low 32 bits
+``s_axis_tuser``     in     1          Window marker, first beat of a window
+``m_axis_tvalid``    out    1          Output sample stream valid
+``m_axis_tready``    in     1          Output sample stream ready
+``m_axis_tdata``     out    32 L       Output samples
+``m_axis_tuser``     out    1          Window marker of the same beat at the input
+``s_pwr_tvalid``     in     1          Carrier power report valid
+``s_pwr_tready``     out    1          Carrier power report ready
+``s_pwr_tdata``      in     32         Mean power per sample of one carrier
+``s_pwr_tid``        in     3          Carrier index
+``s_pwr_tlast``      in     1          Last carrier of a report
+``psel``             in     1          APB select
+``penable``          in     1          APB enable
+``pwrite``           in     1          APB write
+``paddr``            in     12         APB byte address
+``pwdata``           in     32         APB write data
+``pstrb``            in     4          APB write strobes
+``pprot``            in     3          APB protection, ignored
+``pready``           out    1          APB ready
+``prdata``           out    32         APB read data
+``pslverr``          out    1          APB error
+===================  =====  =========  =================================================
+
+Sample format
+=============
+
+Each lane of ``s_axis_tdata`` and ``m_axis_tdata`` is 32 bits wide and carries
+one complex sample, with I in bits 15 to 0 and Q in bits 31 to 16. Each
+component is a 16-bit two's complement number with full scale 1 (Q1.15). Lane 0
+is the earlier sample. Sample n of the stream is lane n mod L of beat
+floor(n / L). The streams carry no TLAST, TKEEP or TSTRB. The window marker on
+``s_axis_tuser`` is copied to ``m_axis_tuser`` on the output beat that carries
+the same samples.
+
+Power report format
+===================
+
+The combiner sends one power report per window on the ``s_pwr`` stream. A
+report is a sequence of beats, one per carrier, each with the carrier index on
+``s_pwr_tid`` and the mean power per sample of that carrier on
+``s_pwr_tdata`` as a 32-bit unsigned number with LSB 2^-30 of full-scale power
+(the scale of I^2 + Q^2 of a sample). ``s_pwr_tlast`` marks the last beat of the
+report. A report describes the window that has just ended and arrives after
+that window's end marker. The handling of reports is specified in the section
+on carrier weights.
+
+**************************
+Clocking, Reset and Stalls
+**************************
+
+Clock
+=====
+
+One clock runs the whole block, and every port is synchronous to it. The block
+has no clock-domain crossing.
+
+Reset
+=====
+
+``rst_n`` asserts asynchronously and is released synchronously through a
+two-stage synchronizer inside the block. While reset is asserted and until two
+clock edges after its release, ``s_axis_tready``, ``s_pwr_tready`` and
+``pready`` are low and ``m_axis_tvalid`` is low. From the first cycle after
+that every port accepts transfers.
+
+Reset returns the block to the following state:
+
+* every register takes its reset value from the register map,
+* the carrier table in force has every carrier disabled,
+* the datapath controls in force have the enable bit clear,
+* both pulse banks are invalid, and no window has a valid bank until a commit
+  has built one,
+* every generator is idle, every reservation is released, and the log weights
+  are zero,
+* the pipeline behaves as if every sample before the first beat after reset
+  were zero, so no sample, peak or pulse from before the reset reaches the
+  output.
+
+The prototype memory and the pulse memories keep their contents through reset,
+but nothing reads them before they have been written after the reset. The block
+has one reset, so there is no reset of one part alone.
+
+Flow control
+============
+
+Both sample streams pass through two-entry register slices. The sample
+pipeline advances by one beat on every cycle in which the input slice holds a
+beat and the output slice has room, and it does nothing in any other cycle. A
+low ``m_axis_tready`` therefore stops the whole pipeline, and so does a missing
+input beat. The pipeline never inserts a bubble.
+
+The latency is a constant of the build. Output beat j carries input beat j,
+and it enters the output slice on the pipeline step that consumes input beat
+j + N, where N is the latency in beats given in the builds table. With
+``m_axis_tready`` held high and input beats on every cycle, output beat j is
+valid on ``m_axis_tdata`` exactly N + 3 cycles after the cycle in which input
+beat j was accepted. The last N beats of a stream stay inside the block until
+more input arrives. This is normal for a continuous sample stream, and a test
+flushes them by sending N further beats.
+
+*******
+Windows
+*******
+
+A window starts with the input beat whose ``s_axis_tuser`` bit is set. Every
+sample is processed with the datapath controls and the pulse bank of its own
+window, even where a peak near the end of a window is allocated after the next
+window's first beat has entered the block.
+
+A window must be at least 8192 beats long. A marker that arrives fewer than
+8192 beats after the marker that started the current window does not start a
+window. It is still copied to the output, and it sets the short window flag.
+The beats before the first marker after reset form a window with the controls
+and bank that reset gives, so no peak is accepted there.
+
+When a window's first beat is accepted the block fixes the window's context
+from the state at that moment, as the table below specifies.
+
+====================================================  =====================================================
+Condition at the first beat                           Context of the new window
+====================================================  =====================================================
+A commit is pending and its pulse is complete         Committed controls and table, the new bank; the
+                                                      commit bit clears
+A commit is pending and the committed table has no    Committed controls and table, no valid bank; the
+enabled carrier                                       commit bit clears
+A pulse for the table in force is complete            Controls and table in force, the new bank
+A build is in progress but not complete               Previous window's context; the build is abandoned
+                                                      and restarted, and the overrun flag is set
+Otherwise                                             Previous window's context
+====================================================  =====================================================
+
+A window without a valid bank accepts no peak. While a window's enable bit is
+clear, no peak of that window is accepted, merged, dropped or counted, and the
+window is passed through unchanged except that pulses of peaks in the
+neighbouring windows reach up to 127 samples into it. Pulses in flight keep the
+bank that their window used.
+
+***************
+Peak detection
+***************
+
+Each iteration interpolates its input by two on the detection path and looks
+for qualified peaks among the detection samples.
+
+.. include:: numerics_detect.rst
+
+**********
+Allocation
+**********
+
+Merging and acceptance
+======================
+
+Qualified peaks are processed in order of their detection index m. A peak is
+ignored entirely when its window's enable bit is clear or its window has no
+valid bank. Otherwise it is merged when m - m_last <= G, where m_last is the
+detection index of the last accepted peak of the same iteration and G is the
+guard of the peak's window. A merged peak has no further effect. Any other
+peak is accepted and becomes the new m_last, whether or not it gets a
+generator. After reset no peak has been accepted, so the first peak is never
+merged.
+
+Generators
+==========
+
+An accepted peak takes the lowest-numbered free generator of its iteration.
+With no free generator it is dropped, and it is counted as both accepted and
+dropped. A generator assigned to a peak of beat b cannot be assigned again to
+a peak of an earlier beat than b + B, with B = 129 in the large build and 255
+in the small build. It is free for a peak of beat b + B and later.
+
+Each generator holds its pulse bank from its assignment until its last tap has
+left the generator. A bank that any generator holds, or that a window with
+beats still ahead of any iteration's allocation stage uses, is never written.
+
+*********
+Correction
+*********
+
+For every accepted peak that got a generator the iteration computes a complex
+correction c from the detection samples d[m-1], d[m] and d[m+1] and the
+threshold T of the peak's window. In real arithmetic it is
+c = x (1 - T / \|x\|), where x is the detection sample d[m] scaled to the
+height of a parabola through the squared magnitudes of the three detection
+samples. The correction is a 19-bit signed number per component with LSB
+2^-16. Its error against the real-arithmetic value is below 2^-15 for every
+input.
+
+.. include:: numerics_excess.rst
+
+****************************
+Pulse generation and cancellation
+****************************
+
+Pulse taps
+==========
+
+The composite pulse of a bank has 255 taps in each of two phases. A peak at
+detection index m sits at sample s = floor(m / 2) with phase f = m mod 2. Tap t
+(0 to 254) of phase f is added to output sample s + t - 127, and it is the
+composite pulse at offset u = 2t - 254 - f half-samples from the peak. Tap 127
+of phase 0 is the pulse center, at u = 0. Pulse coefficients are 16-bit signed
+numbers per component with LSB 2^-14 (Q2.14).
+
+Generator output
+================
+
+A generator multiplies every tap p of its pulse by the correction c of its
+peak. With p and c as integers (LSB 2^-14 and 2^-16), the exact products are
+
+* yI = pI cI - pQ cQ,
+* yQ = pI cQ + pQ cI,
+
+with LSB 2^-30. Each component is rounded to LSB 2^-17 as
+g = (y + 2^12) >> 13, where >> is an arithmetic shift. The sum S of g over
+every generator of the iteration that has a tap on a given sample is exact.
+
+Cancellation
+============
+
+The output sample of an iteration is its input sample minus the pulse sum,
+per component:
+
+  out = sat16( x - ((S + 2) >> 2) )
+
+where sat16 saturates to the range -32768 to 32767 and x is the input sample in
+LSB 2^-15. The window marker passes unchanged. The output of iteration i is the
+input of iteration i + 1, and the output of the last iteration is the block
+output.
+
+Residual overs
+==============
+
+After the last iteration every output sample y whose window has its enable bit
+set is compared with the threshold of its window. The sample is a residual
+over when 4 (yI^2 + yQ^2) > T^2, with yI and yQ as integers with LSB 2^-15 and
+T as an integer with LSB 2^-16.
+
+**************
+Pulse synthesis
+**************
+
+The composite pulse is built from the carrier table, the per-slot prototypes
+and the carrier weights.
+
+.. include:: numerics_synth.rst
+
+**************
+Carrier weights
+**************
+
+.. include:: numerics_fair.rst
+
+*********
+Registers
+*********
+
+.. include:: registers.rst

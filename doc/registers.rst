@@ -1,0 +1,158 @@
+..
+   ============================================================================
+   registers.rst
+   APB register map and access rules
+   ============================================================================
+
+Access rules
+============
+
+The register file is an APB4 slave with a 12-bit byte address. Every register
+is 32 bits wide and word aligned. Reads and writes complete with ``pready``
+high in the first access cycle, except the prototype data register, which waits
+for an idle cycle of the prototype memory port (at most four cycles). The
+access types used in the map are given in the table below.
+
+======  ===========================================================================
+Type    Meaning
+======  ===========================================================================
+RO      Read only. A write returns ``pslverr`` and changes nothing.
+RW      Read and write.
+SH      Shadow, read and write. A write while the commit bit is set returns
+        ``pslverr`` and changes nothing.
+W1C     Read, and write 1 to clear a bit.
+W1S     Read, and write 1 to set a bit. Writing 0 has no effect.
+======  ===========================================================================
+
+Every write must have all four ``pstrb`` bits set. A write with any strobe
+clear returns ``pslverr`` and changes nothing. An access to an address that is
+not in the map returns ``pslverr``, a read of it returns zero, and a write
+changes nothing. Reserved bits read as zero and ignore writes. ``pprot`` is
+ignored. A write that returns ``pslverr`` never changes any state, including
+the prototype address.
+
+Register map
+============
+
+The map is given in the table below. K is the number of carriers, S the number
+of prototype slots and I the number of iterations of the build. Addresses of
+carriers, slots or iterations beyond the build are unmapped.
+
+============  ===================  ======  =============  ==============================================
+Address       Name                 Type    Reset          Content
+============  ===================  ======  =============  ==============================================
+0x000         ID                   RO      0x4B434601     Block identification and version
+0x004         BUILD                RO      see below      Build parameters
+0x008         LATENCY              RO      480 or 478     Latency in beats
+0x010         CTRL                 W1S     0              Bit 0 COMMIT, bit 1 STATS_CLEAR
+0x014         STATUS               RO      0              Bit 0 BANK_VALID, bit 1 BUILDING,
+                                                          bit 2 PULSE_READY, bit 3 ACTIVE_BANK
+0x018         FLAGS                W1C     0              Sticky flags, see below
+0x020         DP_ENABLE            SH      0              Bit 0 enable of the datapath
+0x024         DP_THRESHOLD         SH      0x8000         Bits 15 to 0 threshold T, Q0.16
+0x028         DP_GUARD             SH      16             Bits 6 to 0 guard G, 4 to 64
+0x030         ACT_ENABLE           RO      0              Enable in force
+0x034         ACT_THRESHOLD        RO      0x8000         Threshold in force
+0x038         ACT_GUARD            RO      16             Guard in force
+0x040         FAIR_STEP            RW      0x2000         Bits 15 to 0 step mu, Q0.16
+0x044         FAIR_FLOOR           RW      0xE000         Bits 15 to 0 log2 weight floor, Q5.11 signed
+0x048         FAIR_CEILING         RW      0x2000         Bits 15 to 0 log2 weight ceiling, Q5.11 signed
+0x050         PROTO_ADDR           RW      0              Bits 6 to 0 word, bits 11 to 8 slot
+0x054         PROTO_DATA           RW      none           Prototype memory word at PROTO_ADDR
+0x060         PULSE_CENTER         RO      0              Center tap of the last built pulse, I in bits
+                                                          15 to 0 and Q in bits 31 to 16
+0x064         WINDOW_COUNT         RO      0              Windows whose statistics were published
+0x100 + 16k   CAR_OFFSET[k]        SH      0              Carrier offset, signed, units of Fs / 2^32
+0x104 + 16k   CAR_CONFIG[k]        SH      0              Bit 0 enable, bits 11 to 8 prototype slot
+0x108 + 16k   CAR_BUDGET[k]        SH      0x1000         Bits 15 to 0 EVM budget, LSB 2^-16
+0x200 + 16k   ACT_OFFSET[k]        RO      0              Offset in force
+0x204 + 16k   ACT_CONFIG[k]        RO      0              Enable and slot in force
+0x208 + 16k   ACT_BUDGET[k]        RO      0x1000         Budget in force
+0x300 + 4s    SLOT_ENERGY[s]       RW      0              Bits 23 to 0 in-band energy, LSB 2^-16
+0x400 + 16k   CAR_POWER[k]         RO      0              Last reported power, LSB 2^-30
+0x404 + 16k   CAR_EVM[k]           RO      0              Bits 15 to 0 EVM estimate, log2 of EVM^2,
+                                                          Q8.8 signed
+0x408 + 16k   CAR_WEIGHT[k]        RO      0              Bits 17 to 0 linear weight, Q1.17
+0x40C + 16k   CAR_LOGW[k]          RO      0              Bits 15 to 0 log2 weight, Q5.11 signed
+0x500 + 32i   ACCEPTED_LAST[i]     RO      0              Accepted peaks of the last published window
+0x504 + 32i   MERGED_LAST[i]       RO      0              Merged peaks of the last published window
+0x508 + 32i   DROPPED_LAST[i]      RO      0              Dropped peaks of the last published window
+0x510 + 32i   ACCEPTED_TOTAL[i]    RO      0              Accepted peaks since the last clear, saturating
+0x514 + 32i   MERGED_TOTAL[i]      RO      0              Merged peaks since the last clear, saturating
+0x518 + 32i   DROPPED_TOTAL[i]     RO      0              Dropped peaks since the last clear, saturating
+0x580         RESIDUAL_LAST        RO      0              Residual overs of the last published window
+0x584         RESIDUAL_TOTAL       RO      0              Residual overs since the last clear, saturating
+============  ===================  ======  =============  ==============================================
+
+The BUILD register holds the build parameters in the fields of the table below.
+
+=======  =====================================
+Bits     Field
+=======  =====================================
+3:0      Samples per beat
+7:4      Iterations
+11:8     Generators per iteration
+15:12    Carriers
+20:16    Prototype slots
+=======  =====================================
+
+The FLAGS register holds the sticky flags of the table below. Each is set by
+its event and cleared by writing 1 to it.
+
+=====  ==================  =========================================================
+Bit    Flag                Set when
+=====  ==================  =========================================================
+0      OVERRUN             A window started while a build was in progress
+1      MISSING_REPORT      A weight update found no complete power report
+2      ZERO_POWER          A report gave zero power for an enabled carrier
+3      PROTO_REFUSED       A prototype or energy write to a slot in use was refused
+4      SIDEBAND_INDEX      A power report beat had a carrier index beyond the build
+5      SHORT_WINDOW        A marker came fewer than 8192 beats into a window
+6      QUIET_WINDOW        A weight update found no correction energy in its window
+=====  ==================  =========================================================
+
+Commit
+======
+
+Software writes the shadow registers (DP_ENABLE, DP_THRESHOLD, DP_GUARD and
+the carrier table) and then writes 1 to CTRL.COMMIT. While the commit is
+pending, CTRL.COMMIT reads 1 and every write to a shadow register returns
+``pslverr``. The weights are normalized for the carriers enabled in the
+committed table, and the next pulse is built from that table, abandoning any
+build in progress. At the first window start after the pulse is complete, the
+committed controls, the committed table and the new pulse bank take effect
+together, and CTRL.COMMIT clears. A commit whose table has no enabled carrier
+needs no build. It takes effect at the next window start, and that window has
+no valid bank.
+
+A write to DP_GUARD with a value outside 4 to 64 returns ``pslverr``.
+
+Prototype memory
+================
+
+The prototype memory holds one symmetric real prototype per slot, designed at
+twice the sample rate. Each slot has 128 words. Word w holds the coefficient
+for offset 2w + 1 half-samples in bits 15 to 0 and the coefficient for offset
+2w + 2 in bits 31 to 16, each Q1.15 signed. The coefficient for offset 256 in
+word 127 is unused and reads back as written. The center coefficient is 1.0
+and is not stored.
+
+PROTO_ADDR selects a slot and a word. Every access to PROTO_DATA that does not
+return ``pslverr`` increments the word field, wrapping from 127 to 0 within the
+slot. A write to PROTO_DATA or SLOT_ENERGY for a slot that an enabled carrier
+of the table in force, of the shadow table or of the build in progress uses
+returns ``pslverr``, changes nothing and sets FLAGS.PROTO_REFUSED. A slot
+number beyond the build in PROTO_ADDR is refused the same way on any access to
+PROTO_DATA.
+
+Statistics
+==========
+
+Each iteration counts, for every window, its accepted, merged and dropped
+peaks, and the last iteration counts the residual overs. The counts of one
+window are published together into the _LAST registers when the first beat of
+the next window leaves the last iteration, and at the same moment they are
+added to the _TOTAL registers, which saturate at 2^32 - 1. WINDOW_COUNT
+increments at each publication. Writing 1 to CTRL.STATS_CLEAR clears every
+_TOTAL register and WINDOW_COUNT in the cycle of the write. The _LAST registers
+keep their values.
