@@ -3,6 +3,8 @@
 // Build configuration, numeric formats and transfer types
 // =============================================================================
 
+// Not every unit or build uses every shared constant
+/* verilator lint_off UNUSEDPARAM */
 package kcf_pkg;
 
   // ---------------------------------------------------------------------------
@@ -19,21 +21,21 @@ package kcf_pkg;
   } kcf_cfg_t;
 
   localparam kcf_cfg_t KCF_CFG_LARGE = '{
-    lanes:       2,
-    carriers:    8,
-    iterations:  3,
-    generators:  8,
-    pulse_beats: 128,
-    slots:       16
+      lanes: 2,
+      carriers: 8,
+      iterations: 3,
+      generators: 8,
+      pulse_beats: 128,
+      slots: 16
   };
 
   localparam kcf_cfg_t KCF_CFG_SMALL = '{
-    lanes:       1,
-    carriers:    4,
-    iterations:  2,
-    generators:  6,
-    pulse_beats: 255,
-    slots:       8
+      lanes: 1,
+      carriers: 4,
+      iterations: 2,
+      generators: 6,
+      pulse_beats: 255,
+      slots: 8
   };
 
 `ifdef KCF_BUILD_SMALL
@@ -46,44 +48,44 @@ package kcf_pkg;
   // Numeric formats
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned SAMPLE_W    = 16;  // Q1.15 per component
-  localparam int unsigned LANE_W      = 2 * SAMPLE_W;
-  localparam int unsigned DET_W       = 18;  // Q3.15 detection sample
-  localparam int unsigned EDET_W      = 22;  // detection power, LSB 2^-16
-  localparam int unsigned THR_W       = 16;  // Q0.16 threshold
-  localparam int unsigned GUARD_W     = 7;   // 4 to 64 detection samples
-  localparam int unsigned CORR_W      = 19;  // Q3.16 correction component
-  localparam int unsigned CSQ_W       = 26;  // |c|^2, LSB 2^-20
-  localparam int unsigned COEF_W      = 16;  // Q2.14 pulse coefficient
-  localparam int unsigned PROTO_W     = 16;  // Q1.15 prototype coefficient
-  localparam int unsigned WEIGHT_W    = 18;  // Q1.17 linear weight
-  localparam int unsigned LOGW_W      = 16;  // Q5.11 log2 weight
-  localparam int unsigned OFFSET_W    = 32;  // carrier offset, Fs/2^32
-  localparam int unsigned PWR_W       = 32;  // carrier power, LSB 2^-30
-  localparam int unsigned BUDGET_W    = 16;  // EVM fraction, LSB 2^-16
-  localparam int unsigned EVM_W       = 16;  // Q8.8 log2 of EVM squared
-  localparam int unsigned ENERGY_W    = 24;  // prototype energy, LSB 2^-16
-  localparam int unsigned GEN_SUM_W   = 23;  // generator output, LSB 2^-17
-  localparam int unsigned PSUM_W      = 26;  // pulse sum per lane, LSB 2^-17
+  localparam int unsigned SAMPLE_W = 16;  // Q1.15 per component
+  localparam int unsigned LANE_W = 2 * SAMPLE_W;
+  localparam int unsigned DET_W = 18;  // Q3.15 detection sample
+  localparam int unsigned EDET_W = 22;  // detection power, LSB 2^-16
+  localparam int unsigned THR_W = 16;  // Q0.16 threshold
+  localparam int unsigned GUARD_W = 7;  // 4 to 64 detection samples
+  localparam int unsigned CORR_W = 19;  // Q3.16 correction component
+  localparam int unsigned CSQ_W = 26;  // |c|^2, LSB 2^-20
+  localparam int unsigned COEF_W = 16;  // Q2.14 pulse coefficient
+  localparam int unsigned PROTO_W = 16;  // Q1.15 prototype coefficient
+  localparam int unsigned WEIGHT_W = 18;  // Q1.17 linear weight
+  localparam int unsigned LOGW_W = 16;  // Q5.11 log2 weight
+  localparam int unsigned OFFSET_W = 32;  // carrier offset, Fs/2^32
+  localparam int unsigned PWR_W = 32;  // carrier power, LSB 2^-30
+  localparam int unsigned BUDGET_W = 16;  // EVM fraction, LSB 2^-16
+  localparam int unsigned EVM_W = 16;  // Q8.8 log2 of EVM squared
+  localparam int unsigned ENERGY_W = 24;  // prototype energy, LSB 2^-16
+  localparam int unsigned GEN_SUM_W = 23;  // generator output, LSB 2^-17
+  localparam int unsigned PSUM_W = 26;  // pulse sum per lane, LSB 2^-17
 
-  localparam int unsigned GUARD_MIN   = 4;
-  localparam int unsigned GUARD_MAX   = 64;
-  localparam int unsigned PULSE_TAPS  = 255;
-  localparam int unsigned PULSE_HALF  = 127;
+  localparam int unsigned GUARD_MIN = 4;
+  localparam int unsigned GUARD_MAX = 64;
+  localparam int unsigned PULSE_TAPS = 255;
+  localparam int unsigned PULSE_HALF = 127;
   localparam int unsigned PULSE_ADDR_W = 8;  // 256 words per pulse memory
   localparam int unsigned PROTO_WORDS = 128;  // words per prototype slot
-  localparam int unsigned WINDOW_MIN  = 8192;  // beats
+  localparam int unsigned WINDOW_MIN = 8192;  // beats
 
   // ---------------------------------------------------------------------------
   // Index widths
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned LANE_MAX    = 2;
-  localparam int unsigned POS_W       = 2;  // detection position in a beat
-  localparam int unsigned GEN_IDX_W   = 3;
+  localparam int unsigned LANE_MAX = 2;
+  localparam int unsigned POS_W = 2;  // detection position in a beat
+  localparam int unsigned GEN_IDX_W = 3;
   localparam int unsigned CARRIER_IDX_W = 3;
-  localparam int unsigned SLOT_IDX_W  = 4;
-  localparam int unsigned ITER_IDX_W  = 2;
+  localparam int unsigned SLOT_IDX_W = 4;
+  localparam int unsigned ITER_IDX_W = 2;
 
   // ---------------------------------------------------------------------------
   // Fixed unit latencies, in pipeline beats
@@ -99,10 +101,10 @@ package kcf_pkg;
     return 24 + lookahead_beats(cfg);
   endfunction
 
-  localparam int unsigned ALLOC_LAT   = 4;   // peaks in to start request out
-  localparam int unsigned EXCESS_LAT  = 40;  // start request in to start out
-  localparam int unsigned CPG_LAT     = 8;   // start in to first pulse beat out
-  localparam int unsigned CANCEL_LAT  = 3;   // aligned beat in to beat out
+  localparam int unsigned ALLOC_LAT = 4;  // peaks in to start request out
+  localparam int unsigned EXCESS_LAT = 40;  // start request in to start out
+  localparam int unsigned CPG_LAT = 8;  // start in to first pulse beat out
+  localparam int unsigned CANCEL_LAT = 3;  // aligned beat in to beat out
 
   // Beats between a pulse's first output beat and the beat of its peak
   function automatic int unsigned pulse_pre_beats(kcf_cfg_t cfg);
@@ -159,9 +161,9 @@ package kcf_pkg;
     logic             valid;
     logic             win;
     logic [POS_W-1:0] pos;
-    kcf_det_iq_t      before;
+    kcf_det_iq_t      prev;
     kcf_det_iq_t      center;
-    kcf_det_iq_t      after;
+    kcf_det_iq_t      next;
   } kcf_peak_t;
 
   // Accepted peak with its generator, kcf_alloc to kcf_excess
@@ -172,9 +174,9 @@ package kcf_pkg;
     logic [GEN_IDX_W-1:0] gen;
     logic                 bank;
     logic [THR_W-1:0]     threshold;
-    kcf_det_iq_t          before;
+    kcf_det_iq_t          prev;
     kcf_det_iq_t          center;
-    kcf_det_iq_t          after;
+    kcf_det_iq_t          next;
   } kcf_excess_req_t;
 
   // Generator start, kcf_excess to kcf_cpg
@@ -214,10 +216,10 @@ package kcf_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                    valid;
-    logic                    bank;
-    logic                    odd;
-    logic [PULSE_ADDR_W-1:0] addr;
+    logic                     valid;
+    logic                     bank;
+    logic                     odd;
+    logic [PULSE_ADDR_W-1:0]  addr;
     logic signed [COEF_W-1:0] p_i;
     logic signed [COEF_W-1:0] p_q;
   } kcf_pulse_wr_t;
@@ -265,6 +267,5 @@ package kcf_pkg;
     logic [CARRIER_IDX_W-1:0] carrier;
     logic [PWR_W-1:0]         power;
   } kcf_pwr_t;
-
-
 endpackage
+/* verilator lint_on UNUSEDPARAM */

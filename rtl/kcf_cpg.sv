@@ -1,0 +1,129 @@
+// =============================================================================
+// kcf_cpg.sv
+// Pulse generator bank and lane sums
+// =============================================================================
+
+module kcf_cpg #(
+    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+) (
+    input  logic                                                             clk,
+    input  logic                                                             rst_n,
+    input  logic                                                             en,
+    input  kcf_pkg::kcf_start_t                                              start,
+    input  kcf_pkg::kcf_pulse_wr_t                                           pulse_wr,
+    output logic signed            [     CFG.lanes-1:0][kcf_pkg::PSUM_W-1:0] psum_i,
+    output logic signed            [     CFG.lanes-1:0][kcf_pkg::PSUM_W-1:0] psum_q,
+    output logic                   [CFG.generators-1:0]                      gen_busy
+);
+
+  import kcf_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned GENS = CFG.generators;
+  // Start to generator output register, then the lane adder tree
+  localparam int unsigned GEN_LAT = 5;
+  localparam int unsigned SUM_LAT = CPG_LAT - GEN_LAT;
+
+  // ---------------------------------------------------------------------------
+  // Pulse memory write register
+  // ---------------------------------------------------------------------------
+
+  // Registered once here to break the broadcast to every pulse memory. The
+  // one-cycle delay is safe because the written bank is held by no reservation.
+  kcf_pulse_wr_t write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= '0;
+    end else begin
+      write_q <= pulse_wr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Generators
+  // ---------------------------------------------------------------------------
+
+  logic [LANES-1:0][GENS-1:0][GEN_SUM_W-1:0] term_i;
+  logic [LANES-1:0][GENS-1:0][GEN_SUM_W-1:0] term_q;
+
+  for (genvar gen = 0; gen < GENS; gen++) begin : g_gen
+    logic signed [LANES-1:0][GEN_SUM_W-1:0] g_i;
+    logic signed [LANES-1:0][GEN_SUM_W-1:0] g_q;
+
+    kcf_cpg_gen #(
+        .CFG  (CFG),
+        .INDEX(gen)
+    ) u_gen (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .en      (en),
+        .start   (start),
+        .pulse_wr(write_q),
+        .g_i     (g_i),
+        .g_q     (g_q),
+        .busy    (gen_busy[gen])
+    );
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign term_i[lane][gen] = g_i[lane];
+      assign term_q[lane][gen] = g_q[lane];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane sums
+  // ---------------------------------------------------------------------------
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sum
+    kcf_cpg_sum #(
+        .CFG    (CFG),
+        .TERMS  (GENS),
+        .LATENCY(SUM_LAT)
+    ) u_sum_i (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (en),
+        .term (term_i[lane]),
+        .sum  (psum_i[lane])
+    );
+
+    kcf_cpg_sum #(
+        .CFG    (CFG),
+        .TERMS  (GENS),
+        .LATENCY(SUM_LAT)
+    ) u_sum_q (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (en),
+        .term (term_q[lane]),
+        .sum  (psum_q[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // reset also disables the assertions
+
+  if (GENS < 2 ** GEN_IDX_W) begin : g_index_assert
+    a_start_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      en && start.valid |-> start.gen < GEN_IDX_W'(GENS));
+  end
+
+  if (LANES == 1) begin : g_lane_assert
+    a_start_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) en && start.valid |-> !start.pos[1]);
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
