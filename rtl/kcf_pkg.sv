@@ -3,8 +3,10 @@
 // Build configuration, numeric formats and transfer types
 // =============================================================================
 
-// Not every unit or build uses every shared constant
+// Not every unit or build uses every shared constant, and the latency
+// functions take the whole configuration but read only some fields
 /* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNUSEDSIGNAL */
 package kcf_pkg;
 
   // ---------------------------------------------------------------------------
@@ -268,4 +270,5 @@ package kcf_pkg;
     logic [PWR_W-1:0]         power;
   } kcf_pwr_t;
 endpackage
+/* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNUSEDPARAM */
