@@ -257,8 +257,8 @@ threshold T of the peak's window. In real arithmetic it is
 c = x (1 - T / \|x\|), where x is the detection sample d[m] scaled to the
 height of a parabola through the squared magnitudes of the three detection
 samples. The correction is a 19-bit signed number per component with LSB
-2^-16. Its error against the real-arithmetic value is below 2^-15 for every
-input.
+2^-16. Its error against the real-arithmetic value, saturated per component
+to the output range, is below 2^-15 for every input.
 
 .. include:: numerics_excess.rst
 
