@@ -167,7 +167,7 @@ The latency is a constant of the build. Output beat j carries input beat j,
 and it enters the output slice on the pipeline step that consumes input beat
 j + N, where N is the latency in beats given in the builds table. With
 ``m_axis_tready`` held high and input beats on every cycle, output beat j is
-valid on ``m_axis_tdata`` exactly N + 3 cycles after the cycle in which input
+valid on ``m_axis_tdata`` exactly N + 2 cycles after the cycle in which input
 beat j was accepted. The last N beats of a stream stay inside the block until
 more input arrives. This is normal for a continuous sample stream, and a test
 flushes them by sending N further beats.

@@ -150,8 +150,9 @@ Statistics
 
 Each iteration counts, for every window, its accepted, merged and dropped
 peaks, and the last iteration counts the residual overs. The counts of one
-window are published together into the _LAST registers when the first beat of
-the next window leaves the last iteration, and at the same moment they are
+window are published together into the _LAST registers four pipeline steps
+after the first beat of the next window leaves the last iteration, and at the
+same moment they are
 added to the _TOTAL registers, which saturate at 2^32 - 1. WINDOW_COUNT
 increments at each publication. Writing 1 to CTRL.STATS_CLEAR clears every
 _TOTAL register and WINDOW_COUNT in the cycle of the write. The _LAST registers

@@ -3,10 +3,6 @@
 // Build configuration, numeric formats and transfer types
 // =============================================================================
 
-// Not every unit or build uses every shared constant, and the latency
-// functions take the whole configuration but read only some fields
-/* verilator lint_off UNUSEDPARAM */
-/* verilator lint_off UNUSEDSIGNAL */
 package kcf_pkg;
 
   // ---------------------------------------------------------------------------
@@ -22,6 +18,8 @@ package kcf_pkg;
     int unsigned slots;
   } kcf_cfg_t;
 
+  // Each build elaborates only one of the two configurations
+  /* verilator lint_off UNUSEDPARAM */
   localparam kcf_cfg_t KCF_CFG_LARGE = '{
       lanes: 2,
       carriers: 8,
@@ -45,6 +43,7 @@ package kcf_pkg;
 `else
   localparam kcf_cfg_t KCF_CFG = KCF_CFG_LARGE;
 `endif
+  /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
   // Numeric formats
@@ -72,8 +71,6 @@ package kcf_pkg;
 
   localparam int unsigned GUARD_MIN = 4;
   localparam int unsigned GUARD_MAX = 64;
-  localparam int unsigned PULSE_TAPS = 255;
-  localparam int unsigned PULSE_HALF = 127;
   localparam int unsigned PULSE_ADDR_W = 8;  // 256 words per pulse memory
   localparam int unsigned PROTO_WORDS = 128;  // words per prototype slot
   localparam int unsigned WINDOW_MIN = 8192;  // beats
@@ -82,17 +79,17 @@ package kcf_pkg;
   // Index widths
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned LANE_MAX = 2;
   localparam int unsigned POS_W = 2;  // detection position in a beat
   localparam int unsigned GEN_IDX_W = 3;
   localparam int unsigned CARRIER_IDX_W = 3;
   localparam int unsigned SLOT_IDX_W = 4;
-  localparam int unsigned ITER_IDX_W = 2;
 
   // ---------------------------------------------------------------------------
   // Fixed unit latencies, in pipeline beats
   // ---------------------------------------------------------------------------
 
+  // The latency functions take the configuration and read only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
   // Look-ahead of the guard test, in beats, for the largest guard
   function automatic int unsigned lookahead_beats(kcf_cfg_t cfg);
     return GUARD_MAX / (2 * cfg.lanes) + 1;
@@ -136,6 +133,7 @@ package kcf_pkg;
   function automatic int unsigned block_lat(kcf_cfg_t cfg);
     return cfg.iterations * iteration_lat(cfg);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Window context, fixed when the window's first beat is accepted
@@ -270,5 +268,3 @@ package kcf_pkg;
     logic [PWR_W-1:0]         power;
   } kcf_pwr_t;
 endpackage
-/* verilator lint_on UNUSEDSIGNAL */
-/* verilator lint_on UNUSEDPARAM */

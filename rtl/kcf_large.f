@@ -1,0 +1,31 @@
+rtl/kcf_pkg.sv
+rtl/kcf_halfband_coef_pkg.sv
+rtl/kcf_excess_seed_pkg.sv
+rtl/kcf_nco_pkg.sv
+rtl/kcf_ram_1p.sv
+rtl/kcf_ram_1r1w.sv
+rtl/kcf_rst_sync.sv
+rtl/kcf_axis_slice.sv
+rtl/kcf_delay.sv
+rtl/kcf_halfband.sv
+rtl/kcf_detect_guard.sv
+rtl/kcf_detect.sv
+rtl/kcf_alloc.sv
+rtl/kcf_excess_mul.sv
+rtl/kcf_rsqrt.sv
+rtl/kcf_recip.sv
+rtl/kcf_excess.sv
+rtl/kcf_cpg_gen.sv
+rtl/kcf_cpg_sum.sv
+rtl/kcf_cpg.sv
+rtl/kcf_cancel.sv
+rtl/kcf_iteration.sv
+rtl/kcf_window.sv
+rtl/kcf_synth_dp.sv
+rtl/kcf_synth.sv
+rtl/kcf_fair_math.sv
+rtl/kcf_fair.sv
+rtl/kcf_ctrl.sv
+rtl/kcf_stats.sv
+rtl/kcf_regs.sv
+rtl/kcf_top.sv
