@@ -150,6 +150,11 @@ Reset returns the block to the following state:
   were zero, so no sample, peak or pulse from before the reset reaches the
   output.
 
+Note that a pulse of a peak in the first beats after reset reaches up to 127
+samples back, into the zero samples before the first beat. Those samples are
+never output, but the next iteration sees them as part of its input, exactly
+as it sees any other corrected sample.
+
 The prototype memory and the pulse memories keep their contents through reset,
 but nothing reads them before they have been written after the reset. The block
 has one reset, so there is no reset of one part alone.
@@ -187,8 +192,10 @@ window. It is still copied to the output, and it sets the short window flag.
 The beats before the first marker after reset form a window with the controls
 and bank that reset gives, so no peak is accepted there.
 
-When a window's first beat is accepted the block fixes the window's context
-from the state at that moment, as the table below specifies.
+A window starts in the cycle in which its first beat enters the pipeline,
+which is at least one cycle after the ``s_axis`` handshake of that beat. At
+that moment the block fixes the window's context from its state, as the table
+below specifies.
 
 ====================================================  =====================================================
 Condition at the first beat                           Context of the new window

@@ -28,8 +28,11 @@ Every write must have all four ``pstrb`` bits set. A write with any strobe
 clear returns ``pslverr`` and changes nothing. An access to an address that is
 not in the map returns ``pslverr``, a read of it returns zero, and a write
 changes nothing. Reserved bits read as zero and ignore writes. ``pprot`` is
-ignored. A write that returns ``pslverr`` never changes any state, including
-the prototype address.
+ignored. A read returns the value that the register held in the setup cycle
+of the transfer. A write that returns ``pslverr`` never changes any state, including
+the prototype address. An address with bit 1 or bit 0 set is not in the map.
+Range checks look only at the defined bits of a field, because reserved bits
+are ignored. CTRL.STATS_CLEAR reads as zero.
 
 Register map
 ============
@@ -125,7 +128,14 @@ together, and CTRL.COMMIT clears. A commit whose table has no enabled carrier
 needs no build. It takes effect at the next window start, and that window has
 no valid bank.
 
-A write to DP_GUARD with a value outside 4 to 64 returns ``pslverr``.
+A write to DP_GUARD with bits 6 to 0 outside 4 to 64 returns ``pslverr``. A
+write to CAR_CONFIG with a slot number beyond the build returns ``pslverr``.
+
+A build is in progress, and STATUS.BUILDING reads 1, from the commit or weight
+update that starts it, through the normalization and any wait for a free bank,
+until its pulse is complete. A window start while STATUS.BUILDING reads 1 sets
+FLAGS.OVERRUN. A commit with no enabled carrier sets every CAR_WEIGHT to zero,
+keeps every CAR_LOGW and leaves STATUS.ACTIVE_BANK unchanged.
 
 Prototype memory
 ================
@@ -157,3 +167,27 @@ added to the _TOTAL registers, which saturate at 2^32 - 1. WINDOW_COUNT
 increments at each publication. Writing 1 to CTRL.STATS_CLEAR clears every
 _TOTAL register and WINDOW_COUNT in the cycle of the write. The _LAST registers
 keep their values.
+
+Simultaneous events
+===================
+
+The outcome of events that meet in one cycle is given in the table below.
+Where the table says the order is free, either outcome can occur and software
+or a test must not depend on it.
+
+============================================  =================================================
+Events in one cycle                           Outcome
+============================================  =================================================
+A flag's event and a write of 1 to that flag  The flag stays set
+STATS_CLEAR and a publication                 The _LAST registers take the published counts,
+                                              and the _TOTAL registers and WINDOW_COUNT clear
+A window start and STATUS.PULSE_READY rising  Order free: this window or the next takes the pulse
+A window start and a commit write             Order free: the commit is taken at this window
+                                              start only if it needs no build
+A window start and a register read            The read returns the value of its setup cycle
+============================================  =================================================
+
+A window start shows in CTRL, STATUS, FLAGS and the ACT_ registers from the
+second cycle after the acceptance of its first beat at the latest. A
+publication of statistics shows from the second cycle after the pipeline step
+that makes it at the latest.

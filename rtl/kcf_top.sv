@@ -355,16 +355,6 @@ module kcf_top #(
   assert property (@(posedge clk) disable iff (!rst_n_sync)
     over_evt[ITERS-1].win == out_win_line_q[RESIDUAL_LAT-1]);
 
-  // Until its input has been filled with beats from after reset, every
-  // iteration passes on zeros.
-  for (genvar iter = 1; iter <= ITERS; iter++) begin : g_zero_history
-    localparam int unsigned FILLED = iter * iteration_lat(CFG);
-
-    a_zero_history :
-    assert property (@(posedge clk) disable iff (!rst_n_sync)
-      fill_q < COUNT_W'(FILLED) |-> stage_iq[iter] == '0 && !stage_marker[iter]);
-  end
-
   logic m_axis_wait;
 
   assign m_axis_wait = m_axis_tvalid && !m_axis_tready;
