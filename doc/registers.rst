@@ -147,6 +147,10 @@ for offset 2w + 1 half-samples in bits 15 to 0 and the coefficient for offset
 word 127 is unused and reads back as written. The center coefficient is 1.0
 and is not stored.
 
+FLAGS.PROTO_REFUSED is set only by an access that would otherwise be
+accepted, so a write with a strobe clear returns ``pslverr`` without setting
+it.
+
 PROTO_ADDR selects a slot and a word. Every access to PROTO_DATA that does not
 return ``pslverr`` increments the word field, wrapping from 127 to 0 within the
 slot. A write to PROTO_DATA or SLOT_ENERGY for a slot that an enabled carrier
@@ -164,7 +168,8 @@ window are published together into the _LAST registers four pipeline steps
 after the first beat of the next window leaves the last iteration, and at the
 same moment they are
 added to the _TOTAL registers, which saturate at 2^32 - 1. WINDOW_COUNT
-increments at each publication. Writing 1 to CTRL.STATS_CLEAR clears every
+increments at each publication and wraps at 2^32. The count of one window
+saturates at 2^32 - 1 like the totals. Writing 1 to CTRL.STATS_CLEAR clears every
 _TOTAL register and WINDOW_COUNT in the cycle of the write. The _LAST registers
 keep their values.
 
