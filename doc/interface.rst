@@ -313,7 +313,8 @@ Residual overs
 ==============
 
 After the last iteration every output sample y whose window has its enable bit
-set is compared with the threshold of its window. The sample is a residual
+set is compared with the threshold of its window, whether or not the window has
+a valid bank. The sample is a residual
 over when 4 (yI^2 + yQ^2) > T^2, with yI and yQ as integers with LSB 2^-15 and
 T as an integer with LSB 2^-16.
 

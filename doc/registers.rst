@@ -187,12 +187,13 @@ A flag's event and a write of 1 to that flag  The flag stays set
 STATS_CLEAR and a publication                 The _LAST registers take the published counts,
                                               and the _TOTAL registers and WINDOW_COUNT clear
 A window start and STATUS.PULSE_READY rising  Order free: this window or the next takes the pulse
-A window start and a commit write             Order free: the commit is taken at this window
-                                              start only if it needs no build
 A window start and a register read            The read returns the value of its setup cycle
 ============================================  =================================================
 
-A window start shows in CTRL, STATUS, FLAGS and the ACT_ registers from the
-second cycle after the acceptance of its first beat at the latest. A
-publication of statistics shows from the second cycle after the pipeline step
-that makes it at the latest.
+A commit whose CTRL write has its access cycle in cycle a is seen by every
+window start in cycle a + 2 or later, and by none before. A window start shows
+in CTRL, STATUS, FLAGS and the ACT_ registers to reads whose setup cycle is
+the second cycle after the window start or later. A publication of statistics
+shows from the second cycle after the pipeline step that makes it. Every other
+flag and status change shows to reads whose setup cycle is at most three
+cycles after its event.

@@ -1,0 +1,88 @@
+..
+   ============================================================================
+   verification.rst
+   Verification plan, cover points and sign-off status
+   ============================================================================
+
+#################
+Verification Plan
+#################
+
+.. sectnum::
+
+********
+Approach
+********
+
+The block has one transaction-level reference model in C++ (``dv/model``). It
+was written from this specification alone, without reading the RTL, and it
+predicts every output beat, every peak decision, every generator start with its
+correction and every published statistic bit for bit. A double-precision model
+takes the peak, allocation, bank and weight decisions of the fixed-point model
+and recomputes the values without rounding. It bounds the arithmetic error of
+the block.
+
+The top-level testbench (``dv/tb``) is a C++ Verilator harness. It drives both
+sample streams with random gaps and backpressure, the APB port and the power
+sideband, starts from random initial state with assertions enabled, and checks
+the output against the model beat by beat. Stimulus is built from OFDM carriers
+with random 256QAM symbols at 30 kHz subcarrier spacing, and the carrier
+prototypes are designed with SciPy (``dv/tests/cases``).
+
+Two units have testbenches of their own because their arithmetic is the
+hardest to reach from the top. The detection testbench checks the peak rule
+against an independent implementation, and the correction testbench checks
+the correction against double precision over the whole input range.
+
+********
+Test list
+********
+
+The tests are listed in the table below. Each runs in both builds on a fixed
+seed, and each can be run alone with ``make test_large TESTS=name`` or
+``make test_small TESTS=name``.
+
+=================  ==============================================================
+Test               Purpose
+=================  ==============================================================
+unit_detect        Peak rule, interpolator, guard, positions across lanes and beats
+unit_excess        Correction against the exact formula over the input range
+smoke              One carrier, one commit, bit-exact output
+random             Several carriers, backpressure, gaps, statistics per window
+full_scale         Full-scale input on both components, saturation
+burst              Generator exhaustion, drops counted exactly
+reset_mid          Reset in mid-traffic, then every port in the first cycle after
+latency            Latency constant across stalls, resets and swaps
+window_enable      Enable toggled at window boundaries
+swap_in_flight     Table swap with pulses in flight and long backpressure
+regs               Reset values, access types and every error response
+=================  ==============================================================
+
+************
+Cover points
+************
+
+The cover points are listed in the table below. A cover point is reached when
+a test of the list above produces the event and the model checks its effect.
+
+===================================================  =============================
+Cover point                                          Test
+===================================================  =============================
+Qualified peak in each detection position            unit_detect, random
+Peak qualified only by the parabolic height          unit_detect
+Two peaks closer than the guard across a lane edge   unit_detect
+Two peaks closer than the guard across a beat edge   unit_detect
+Merged peak                                          random, burst
+Dropped peak with every generator busy               burst
+Generator reused on the first free beat              burst
+Start in each lane and phase                         random
+Saturation in cancellation                           full_scale
+Window start with a complete pulse                   smoke, swap_in_flight
+Window start with a build in progress                swap_in_flight
+Commit with no enabled carrier                       regs
+Marker inside the minimum window                     regs
+Shadow write while a commit is pending               regs
+Prototype write to a slot in use                     regs
+Backpressure for more than one pulse length          swap_in_flight
+Reset with pulses running and a build in progress    reset_mid
+===================================================  =============================

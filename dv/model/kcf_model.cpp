@@ -1,0 +1,1127 @@
+// =============================================================================
+// kcf_model.cpp
+// Registers, windows and pulse builds of the fixed-point model
+// =============================================================================
+
+#include <algorithm>
+
+#include "kcf_model_internal.h"
+
+namespace kcf {
+
+namespace {
+
+constexpr uint32_t kId         = 0x4B434601;
+constexpr int      kWindowMin  = 8192;
+constexpr int      kStepSlack  = 4;    // beats of doubt on derived pipeline steps
+constexpr uint64_t kPassTail   = 10;   // cycles from a free bank to PULSE_READY, less 510 N
+constexpr int64_t  kPulseReach = 128;  // samples a pulse reaches before its peak
+constexpr int64_t  kPublishSteps = 4;
+
+// FLAGS bits the model sets; the weight update flags never occur here
+constexpr uint32_t kOverrun       = 1u << 0;
+constexpr uint32_t kProtoRefused  = 1u << 3;
+constexpr uint32_t kSidebandIndex = 1u << 4;
+constexpr uint32_t kShortWindow   = 1u << 5;
+constexpr uint32_t kFlagMask      = 0x7F;
+
+bool any_enabled(const std::vector<CarrierEntry>& table) {
+  for (const CarrierEntry& entry : table) {
+    if (entry.enable) return true;
+  }
+  return false;
+}
+
+int count_enabled(const std::vector<CarrierEntry>& table) {
+  int count = 0;
+  for (const CarrierEntry& entry : table) count += entry.enable ? 1 : 0;
+  return count;
+}
+
+uint32_t saturating_add(uint32_t total, uint32_t value) {
+  const uint64_t sum = uint64_t{total} + value;
+  return sum > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(sum);
+}
+
+}  // namespace
+
+// =============================================================================
+// Configuration
+// =============================================================================
+
+Config Config::large() {
+  Config config{};
+  config.lanes = 2;
+  config.carriers = 8;
+  config.iterations = 3;
+  config.generators = 8;
+  config.pulse_beats = 128;
+  config.slots = 16;
+  config.latency = 480;
+  config.busy_beats = 129;
+  return config;
+}
+
+Config Config::small() {
+  Config config{};
+  config.lanes = 1;
+  config.carriers = 4;
+  config.iterations = 2;
+  config.generators = 6;
+  config.pulse_beats = 255;
+  config.slots = 8;
+  config.latency = 478;
+  config.busy_beats = 255;
+  return config;
+}
+
+Latencies::Latencies(const Config& config) {
+  lookahead = 64 / (2 * config.lanes) + 1;
+  detect = 24 + lookahead;
+  alloc = 4;
+  excess = 40;
+  cpg = 8;
+  pulse_pre = (config.lanes == 2) ? 64 : 127;
+  iteration = detect + alloc + excess + cpg + pulse_pre + 3;
+  const int busy = config.pulse_beats + config.lanes - 1;
+  hold = excess + cpg + busy + 2;
+  normalize = 27 * config.carriers + 44;
+}
+
+// =============================================================================
+// State and reset
+// =============================================================================
+
+ModelState::ModelState(const Config& model_config)
+    : config(model_config), latency(model_config), lane_shift(model_config.lanes == 2 ? 1 : 0) {
+  proto.assign(config.slots, std::array<uint32_t, 128>{});
+  proto_written.assign(config.slots, std::array<bool, 128>{});
+  clear(0);
+}
+
+void ModelState::clear(uint64_t cycle) {
+  const int carriers = config.carriers;
+  now = cycle;
+  accept.clear();
+  taken.clear();
+  markers.clear();
+
+  regs = Registers{};
+  regs.shadow_table.assign(carriers, CarrierEntry{false, 0, 0x1000, 0});
+  regs.active_table = regs.shadow_table;
+  regs.slot_energy.assign(config.slots, 0);
+  regs.car_power.assign(carriers, 0);
+  regs.car_weight.assign(carriers, 0);
+  regs.car_logw.assign(carriers, 0);
+  for (auto* counts : {&regs.accepted_last, &regs.merged_last, &regs.dropped_last,
+                       &regs.accepted_total, &regs.merged_total, &regs.dropped_total}) {
+    counts->assign(config.iterations, 0);
+  }
+  events.clear();
+
+  log_weight.assign(carriers, 0);
+  weight.assign(carriers, 0);
+
+  commit_pending = false;
+  committed_controls = Controls{};
+  committed_table = regs.active_table;
+  commit_cycle = 0;
+  normalizing = false;
+  normalize_done = 0;
+  pending_log_weight = log_weight;
+  pending_weight = weight;
+  pass_wanted = false;
+  pass_earliest = 0;
+  pass_free_known = false;
+  pass_free_step = -1;
+  pass_event = false;
+  pass_result.reset();
+  active_bank = 0;
+
+  boundaries.clear();
+  pending_starts.clear();
+  windows.clear();
+  window_first.clear();
+  Window first;
+  first.record.window = 0;
+  first.record.first_beat = -1;
+  first.record.start_cycle = cycle;
+  first.context.table = regs.active_table;
+  first.record.threshold = first.context.controls.threshold;
+  first.record.guard = first.context.controls.guard;
+  first.record.bank = -1;
+  first.record.accepted.assign(config.iterations, 0);
+  first.record.merged.assign(config.iterations, 0);
+  first.record.dropped.assign(config.iterations, 0);
+  windows.push_back(first);
+  window_first.push_back(0);
+  current_start = -1;
+  next_publish = 0;
+
+  paths.assign(config.iterations, IterationPath{});
+  for (int i = 0; i < config.iterations; ++i) {
+    IterationPath& path = paths[i];
+    path.index = i;
+    path.input.assign(2 * IterationPath::kRing, Sample{0, 0});
+    path.detection.assign(IterationPath::kRing, DetectionSample{0, 0, 0});
+    path.sum.assign(IterationPath::kRing, {0, 0});
+    path.detection_end = -4;
+
+    // Samples before the first beat are zero at the block input, but the
+    // pulses of early peaks reach back into them, and later iterations see
+    // that as their input before the first beat.
+    path.output_end = -kPulseReach;
+    path.input_end = (i == 0) ? 0 : -kPulseReach;
+    path.free_beat.assign(config.generators, 0);
+    path.ideal_input.assign(2 * IterationPath::kRing, 0.0);
+    path.ideal_detection.assign(IterationPath::kRing, 0.0);
+    path.ideal_sum.assign(IterationPath::kRing, 0.0);
+  }
+  outputs.clear();
+  output_beats = 0;
+  samples_pushed = 0;
+  out_lanes.clear();
+  out_ideal.clear();
+}
+
+// =============================================================================
+// Time helpers
+// =============================================================================
+
+// The pipeline step that consumes input beat k follows the acceptance of beat
+// k. It comes no later than the acceptance of beat k + 2, because the input
+// slice holds two beats, and before the transfer of output beat k - N.
+uint64_t ModelState::step_low(int64_t step) const {
+  if (step < 0) return 0;
+  if (step >= static_cast<int64_t>(accept.size())) return kNever;
+  return accept[step] + 1;
+}
+
+uint64_t ModelState::step_high(int64_t step) const {
+  if (step < 0) return 0;
+  uint64_t bound = kNever;
+  if (step + 2 < static_cast<int64_t>(accept.size())) bound = accept[step + 2];
+
+  // Output beat k - N enters the output slice on the step of input beat k
+  const int64_t output = step - config.latency;
+  if (output >= 0 && output < static_cast<int64_t>(taken.size())) {
+    bound = std::min(bound, taken[output] - 1);
+  }
+  return bound;
+}
+
+void ModelState::tick(uint64_t cycle) {
+  if (cycle < now) hazard(cycle, "cycle number went backwards");
+  now = std::max(now, cycle);
+}
+
+void ModelState::hazard(uint64_t cycle, const std::string& what) {
+  hazard_log.push_back(TimingHazard{cycle, what});
+}
+
+void ModelState::add_event(uint64_t low, uint64_t high,
+                           std::function<void(Registers&)> apply, int tag,
+                           std::function<uint64_t()> resolve) {
+  events.push_back(RegisterEvent{low, high, std::move(apply), tag, std::move(resolve)});
+}
+
+void ModelState::drop_events(int tag, uint64_t cycle) {
+  std::vector<RegisterEvent> kept;
+  for (RegisterEvent& event : events) {
+    if (event.tag == tag) {
+      if (event.low <= cycle) hazard(cycle, "abandoned build near its completion");
+      continue;
+    }
+    kept.push_back(std::move(event));
+  }
+  events.swap(kept);
+}
+
+void ModelState::resolve_events() {
+  for (RegisterEvent& event : events) {
+    if (event.high == kNever && event.resolve) event.high = event.resolve();
+  }
+}
+
+void ModelState::settle_registers(uint64_t cycle) {
+  publish_windows();
+  resolve_events();
+  std::vector<size_t> due;
+  for (size_t index = 0; index < events.size(); ++index) {
+    if (events[index].high <= cycle) due.push_back(index);
+  }
+  std::stable_sort(due.begin(), due.end(), [this](size_t left, size_t right) {
+    return events[left].high < events[right].high;
+  });
+  for (size_t index : due) events[index].apply(regs);
+  std::vector<RegisterEvent> kept;
+  for (RegisterEvent& event : events) {
+    if (event.high > cycle) kept.push_back(std::move(event));
+  }
+  events.swap(kept);
+}
+
+Registers ModelState::speculative(uint64_t cycle) const {
+  Registers view = regs;
+  std::vector<size_t> open;
+  for (size_t index = 0; index < events.size(); ++index) {
+    if (events[index].low <= cycle) open.push_back(index);
+  }
+  std::stable_sort(open.begin(), open.end(), [this](size_t left, size_t right) {
+    return events[left].low < events[right].low;
+  });
+  for (size_t index : open) events[index].apply(view);
+  return view;
+}
+
+// =============================================================================
+// Statistics publication
+// =============================================================================
+
+// The counts of a window are published four pipeline steps after the first
+// beat of the next window leaves the last iteration, and they show from the
+// first or second cycle after that step.
+void ModelState::publish_windows() {
+  while (next_publish < windows.size() && windows[next_publish].end_beat >= 0) {
+    const int64_t step = windows[next_publish].end_beat + config.latency + kPublishSteps;
+    const uint64_t low = step_low(step);
+    if (low == kNever) return;
+    const uint64_t high = step_high(step);
+    const size_t index = next_publish;
+    auto resolve = [this, step]() {
+      const uint64_t value = step_high(step);
+      return value == kNever ? kNever : value + 2;
+    };
+    add_event(low + 1, high == kNever ? kNever : high + 2, [this, index](Registers& view) {
+      const WindowRecord& record = windows[index].record;
+      for (int i = 0; i < config.iterations; ++i) {
+        view.accepted_last[i] = record.accepted[i];
+        view.merged_last[i] = record.merged[i];
+        view.dropped_last[i] = record.dropped[i];
+        view.accepted_total[i] = saturating_add(view.accepted_total[i], record.accepted[i]);
+        view.merged_total[i] = saturating_add(view.merged_total[i], record.merged[i]);
+        view.dropped_total[i] = saturating_add(view.dropped_total[i], record.dropped[i]);
+      }
+      view.residual_last = record.residual;
+      view.residual_total = saturating_add(view.residual_total, record.residual);
+      view.window_count += 1;
+    }, kPlain, resolve);
+    windows[index].record.published = true;
+    ++next_publish;
+  }
+}
+
+// =============================================================================
+// Pulse builds
+// =============================================================================
+
+void ModelState::start_commit(uint64_t cycle) {
+  // A new commit abandons any build, complete or not, and any normalization
+  if (pass_wanted && pass_result) {
+    BuildRecord record{};
+    record.bank = pass_result->bank;
+    record.abandoned = true;
+    record.commit = true;
+    record.start_cycle = commit_cycle;
+    record.complete_cycle = 0;
+    record.table = pass_result->table;
+    record.weight = pass_result->weight;
+    record.energy = pass_result->energy;
+    record.pulse = pass_result->pulse;
+    record.center = pass_result->pulse.taps[0][127];
+    build_log.push_back(record);
+  }
+  drop_events(kPassReady, cycle);
+  drop_events(kNormalized, cycle);
+
+  commit_pending = true;
+  commit_cycle = cycle;
+  committed_controls = regs.shadow_controls;
+  committed_table = regs.shadow_table;
+  normalizing = true;
+  normalize_done = cycle + 2 + latency.normalize;
+
+  // Step 1 of the normalization: carriers new to the table start at the mean
+  const std::vector<CarrierEntry>& in_force = windows.back().context.table;
+  std::vector<int16_t> next_log = log_weight;
+  int64_t sum = 0;
+  int count = 0;
+  for (int k = 0; k < config.carriers; ++k) {
+    if (in_force[k].enable) {
+      sum += log_weight[k];
+      ++count;
+    }
+  }
+  const int64_t mean = (count == 0) ? 0 : sum / count;
+  std::vector<bool> in_use(config.carriers, false);
+  for (int k = 0; k < config.carriers; ++k) {
+    in_use[k] = committed_table[k].enable;
+    if (committed_table[k].enable && !in_force[k].enable) {
+      next_log[k] = static_cast<int16_t>(mean);
+    }
+  }
+  pending_log_weight = next_log;
+  pending_weight = normalize(next_log, in_use);
+
+  UpdateRecord update{};
+  update.measured_window = windows.size() - 1;
+  update.commit = true;
+  update.held = false;
+  update.flags = 0;
+  update.evm.assign(config.carriers, 0);
+  update.logw = pending_log_weight;
+  update.weight = pending_weight;
+  update_log.push_back(update);
+
+  const std::vector<int16_t> shown_log = pending_log_weight;
+  const std::vector<uint32_t> shown_weight = pending_weight;
+  add_event(normalize_done + 1, normalize_done + 1, [shown_log, shown_weight](Registers& view) {
+    for (size_t k = 0; k < shown_log.size(); ++k) {
+      view.car_logw[k] = static_cast<uint16_t>(shown_log[k]);
+      view.car_weight[k] = shown_weight[k];
+    }
+  }, kNormalized);
+
+  pass_wanted = any_enabled(committed_table);
+  pass_earliest = normalize_done;
+  pass_free_known = false;
+  pass_event = false;
+  pass_result.reset();
+  boundaries.push_back({cycle + (pass_wanted ? 2 : 0), cycle + 2});
+  add_event(cycle + 3, cycle + 4, [](Registers& view) { view.pulse_ready = false; });
+  if (!pass_wanted) return;
+  add_event(cycle + 3, cycle + 3, [](Registers& view) { view.building = true; });
+
+  // The slots of the build are write-protected from the commit on, so the
+  // pulse can be computed now
+  auto result = std::make_shared<BuildResult>();
+  result->bank = 1 - active_bank;
+  result->table = committed_table;
+  result->weight = pending_weight;
+  std::vector<SynthCarrier> carriers;
+  for (int k = 0; k < config.carriers; ++k) {
+    const CarrierEntry& entry = committed_table[k];
+    const int slot = entry.slot % config.slots;
+    result->energy.push_back(regs.slot_energy[slot]);
+    if (!entry.enable) continue;
+    carriers.push_back(SynthCarrier{entry.offset, pending_weight[k], proto[slot].data()});
+  }
+  synthesize(carriers, result->pulse);
+  result->ideal = synthesize_ideal(carriers);
+  pass_result = result;
+}
+
+void ModelState::finish_normalize() {
+  log_weight = pending_log_weight;
+  weight = pending_weight;
+  normalizing = false;
+}
+
+// Returns false while the free step is not yet known; step -1 means free
+bool ModelState::bank_free_step(int bank, int64_t& step) {
+  int last = -1;
+  for (int index = static_cast<int>(windows.size()) - 1; index >= 0; --index) {
+    const Context& context = windows[index].context;
+    if (context.bank_valid && context.bank == bank) {
+      last = index;
+      break;
+    }
+  }
+  if (last < 0) {
+    step = -1;
+    return true;
+  }
+  const Window& window = windows[last];
+  if (window.end_beat < 0) return false;
+
+  const IterationPath& final_path = paths.back();
+  const int64_t decided_beat = final_path.next_peak / (2 * config.lanes);
+  if (decided_beat < window.end_beat) return false;
+
+  const int64_t passed = window.end_beat - 1 + (config.iterations - 1) * latency.iteration +
+                         latency.detect + latency.alloc;
+  step = std::max(passed, window.last_hold_step) + 1;
+  return true;
+}
+
+uint64_t ModelState::pass_ready_low() const {
+  if (!pass_wanted || !pass_free_known) return kNever;
+  uint64_t start = pass_earliest;
+  if (pass_free_step >= 0) {
+    const uint64_t free = step_low(pass_free_step - kStepSlack);
+    if (free == kNever) return kNever;
+    start = std::max(start, free + 1);
+  }
+  return start + 510ull * count_enabled(committed_table) + kPassTail;
+}
+
+uint64_t ModelState::pass_ready_high() const {
+  if (!pass_wanted || !pass_free_known) return kNever;
+  uint64_t start = pass_earliest;
+  if (pass_free_step >= 0) {
+    const uint64_t free = step_high(pass_free_step + kStepSlack);
+    if (free == kNever) return kNever;
+    start = std::max(start, free + 1);
+  }
+  return start + 510ull * count_enabled(committed_table) + kPassTail;
+}
+
+void ModelState::time_pass() {
+  if (!pass_wanted) return;
+  if (!pass_free_known) {
+    pass_free_known = bank_free_step(1 - active_bank, pass_free_step);
+    if (!pass_free_known) return;
+  }
+  if (pass_event) return;
+  const uint64_t low = pass_ready_low();
+  if (low == kNever) return;
+  pass_event = true;
+  const uint32_t center = pack_sample(pass_result->pulse.taps[0][127]);
+  const uint64_t high = pass_ready_high();
+  add_event(low + 1, high == kNever ? kNever : high + 1, [center](Registers& view) {
+    view.building = false;
+    view.pulse_ready = true;
+    view.pulse_center = center;
+  }, kPassReady, [this]() {
+    const uint64_t value = pass_ready_high();
+    return value == kNever ? kNever : value + 1;
+  });
+}
+
+void ModelState::settle(uint64_t cycle) {
+  if (normalizing && normalize_done <= cycle) finish_normalize();
+  time_pass();
+}
+
+// =============================================================================
+// Window starts
+// =============================================================================
+
+// The window start is the cycle in which the first beat enters the pipeline.
+// The model takes the cycle after its acceptance and checks, once beat k + 2
+// is accepted, that no decision changes within the possible stall.
+void ModelState::window_start(int64_t beat, uint64_t cycle) {
+  settle(cycle);
+  resolve_events();
+
+  if (current_start >= 0 && beat - current_start < kWindowMin) {
+    add_event(cycle + 2, cycle + 3, [](Registers& view) { view.flags |= kShortWindow; });
+    return;
+  }
+
+  const uint64_t start = cycle + 1;
+  const Context previous = windows.back().context;
+  Context next = previous;
+  bool take_commit = false;
+  bool overrun = false;
+  uint64_t ready = 0;
+  PendingStart check{beat, start, kNever, kNever};
+
+  if (commit_pending && !any_enabled(committed_table)) {
+    if (start < commit_cycle + 2) {
+      hazard(cycle, "window start next to a commit of an empty table");
+    }
+    take_commit = start >= commit_cycle + 2;
+    next.controls = committed_controls;
+    next.table = committed_table;
+    next.bank_valid = false;
+    next.build.reset();
+    if (!take_commit) next = previous;
+  } else if (commit_pending && pass_wanted) {
+    const uint64_t low = pass_ready_low();
+    const uint64_t high = pass_ready_high();
+    check.ready_low = low;
+    check.ready_high = high;
+    if (low != kNever && start + margin >= low && (high == kNever || start <= high + margin)) {
+      hazard(cycle, "window start near the completion of a pulse build");
+    }
+    if (high != kNever && start >= high) {
+      take_commit = true;
+      ready = high;
+      next.controls = committed_controls;
+      next.table = committed_table;
+      next.bank_valid = true;
+      next.bank = 1 - active_bank;
+      next.build = pass_result;
+    } else if (start >= commit_cycle + 2) {
+      // STATUS.BUILDING is set, so the pass starts over once the bank is free
+      overrun = true;
+      pass_earliest = std::max(normalize_done, start + 1);
+      pass_event = false;
+      drop_events(kPassReady, cycle);
+    }
+  }
+  pending_starts.push_back(check);
+
+  if (take_commit) {
+    if (next.bank_valid) {
+      BuildRecord record{};
+      record.bank = next.bank;
+      record.abandoned = false;
+      record.commit = true;
+      record.start_cycle = ready - 510ull * count_enabled(committed_table) - kPassTail + 1;
+      record.complete_cycle = ready;
+      record.table = pass_result->table;
+      record.weight = pass_result->weight;
+      record.energy = pass_result->energy;
+      record.pulse = pass_result->pulse;
+      record.center = pass_result->pulse.taps[0][127];
+      build_log.push_back(record);
+      active_bank = next.bank;
+    }
+    commit_pending = false;
+    pass_wanted = false;
+    pass_free_known = false;
+    pass_event = false;
+    pass_result.reset();
+  }
+
+  Window window;
+  window.record.window = windows.size();
+  window.record.first_beat = beat;
+  window.record.start_cycle = cycle;
+  window.record.enable = next.controls.enable;
+  window.record.threshold = next.controls.threshold;
+  window.record.guard = next.controls.guard;
+  window.record.bank_valid = next.bank_valid;
+  window.record.bank = next.bank_valid ? next.bank : -1;
+  window.record.committed = take_commit;
+  window.record.overrun = overrun;
+  window.record.accepted.assign(config.iterations, 0);
+  window.record.merged.assign(config.iterations, 0);
+  window.record.dropped.assign(config.iterations, 0);
+  window.record.residual = 0;
+  window.record.csq_sum = 0;
+  window.record.published = false;
+  window.context = next;
+  windows.back().end_beat = beat;
+  windows.push_back(window);
+  window_first.push_back(beat);
+  current_start = beat;
+
+  const Controls controls = next.controls;
+  const std::vector<CarrierEntry> table = next.table;
+  const bool bank_valid = next.bank_valid;
+  const int bank = active_bank;
+  add_event(cycle + 2, cycle + 2,
+            [take_commit, overrun, controls, table, bank_valid, bank](Registers& view) {
+              if (take_commit) {
+                view.commit = false;
+                view.active_controls = controls;
+                view.active_table = table;
+                view.pulse_ready = false;
+              }
+              if (overrun) view.flags |= kOverrun;
+              view.bank_valid = bank_valid;
+              view.active_bank = bank;
+            });
+}
+
+// Once the step of a window's first beat is bounded, its start lies between
+// the assumed cycle and that bound
+void ModelState::check_starts(uint64_t cycle) {
+  std::vector<PendingStart> kept;
+  for (const PendingStart& check : pending_starts) {
+    const uint64_t bound = step_high(check.beat);
+    if (bound == kNever) {
+      kept.push_back(check);
+      continue;
+    }
+    bool changes = check.ready_low <= bound && check.ready_high > check.start;
+    for (const auto& boundary : boundaries) {
+      changes = changes || (boundary.second > check.start && boundary.first <= bound);
+    }
+    if (changes) hazard(cycle, "window start during a stall near a build or commit boundary");
+  }
+  pending_starts.swap(kept);
+
+  const uint64_t oldest = pending_starts.empty() ? cycle : pending_starts.front().start;
+  std::vector<std::pair<uint64_t, uint64_t>> recent;
+  for (const auto& boundary : boundaries) {
+    if (boundary.second + 2 >= oldest) recent.push_back(boundary);
+  }
+  boundaries.swap(recent);
+}
+
+// =============================================================================
+// Register file
+// =============================================================================
+
+bool ModelState::slot_in_use(const Registers& view, int slot) const {
+  for (int k = 0; k < config.carriers; ++k) {
+    const int slots = config.slots;
+    if (view.active_table[k].enable && view.active_table[k].slot % slots == slot) return true;
+    if (view.shadow_table[k].enable && view.shadow_table[k].slot % slots == slot) return true;
+    if (commit_pending && committed_table[k].enable && committed_table[k].slot % slots == slot) {
+      return true;
+    }
+  }
+  return false;
+}
+
+uint32_t ModelState::read_register(const Registers& view, uint32_t addr, bool& error,
+                                   uint32_t& known) const {
+  error = false;
+  known = 0xFFFFFFFFu;
+  const uint32_t carriers = config.carriers;
+  const uint32_t slots = config.slots;
+  const uint32_t iterations = config.iterations;
+  if (addr & 3) {
+    error = true;
+    return 0;
+  }
+
+  switch (addr) {
+    case 0x000:
+      return kId;
+    case 0x004:
+      return config.lanes | (config.iterations << 4) | (config.generators << 8) |
+             (config.carriers << 12) | (config.slots << 16);
+    case 0x008:
+      return config.latency;
+    case 0x010:
+      return view.commit ? 1u : 0u;
+    case 0x014:
+      return (view.bank_valid ? 1u : 0u) | (view.building ? 2u : 0u) |
+             (view.pulse_ready ? 4u : 0u) | (view.active_bank ? 8u : 0u);
+    case 0x018:
+      return view.flags;
+    case 0x020:
+      return view.shadow_controls.enable ? 1u : 0u;
+    case 0x024:
+      return view.shadow_controls.threshold;
+    case 0x028:
+      return static_cast<uint32_t>(view.shadow_controls.guard);
+    case 0x030:
+      return view.active_controls.enable ? 1u : 0u;
+    case 0x034:
+      return view.active_controls.threshold;
+    case 0x038:
+      return static_cast<uint32_t>(view.active_controls.guard);
+    case 0x040:
+      return view.fair_step;
+    case 0x044:
+      return view.fair_floor;
+    case 0x048:
+      return view.fair_ceiling;
+    case 0x050:
+      return view.proto_addr;
+    case 0x054: {
+      const uint32_t slot = (view.proto_addr >> 8) & 0xF;
+      const uint32_t word = view.proto_addr & 0x7F;
+      if (slot >= slots) {
+        error = true;
+        return 0;
+      }
+      if (!proto_written[slot][word]) known = 0;
+      return proto[slot][word];
+    }
+    case 0x060:
+      return view.pulse_center;
+    case 0x064:
+      return view.window_count;
+    case 0x580:
+      return view.residual_last;
+    case 0x584:
+      return view.residual_total;
+    default:
+      break;
+  }
+
+  if (addr >= 0x100 && addr < 0x100 + 16 * carriers) {
+    const CarrierEntry& entry = view.shadow_table[(addr - 0x100) >> 4];
+    switch (addr & 0xF) {
+      case 0x0:
+        return static_cast<uint32_t>(entry.offset);
+      case 0x4:
+        return (entry.enable ? 1u : 0u) | (static_cast<uint32_t>(entry.slot) << 8);
+      case 0x8:
+        return entry.budget;
+      default:
+        break;
+    }
+  }
+  if (addr >= 0x200 && addr < 0x200 + 16 * carriers) {
+    const CarrierEntry& entry = view.active_table[(addr - 0x200) >> 4];
+    switch (addr & 0xF) {
+      case 0x0:
+        return static_cast<uint32_t>(entry.offset);
+      case 0x4:
+        return (entry.enable ? 1u : 0u) | (static_cast<uint32_t>(entry.slot) << 8);
+      case 0x8:
+        return entry.budget;
+      default:
+        break;
+    }
+  }
+  if (addr >= 0x300 && addr < 0x300 + 4 * slots) {
+    return view.slot_energy[(addr - 0x300) >> 2];
+  }
+  if (addr >= 0x400 && addr < 0x400 + 16 * carriers) {
+    const uint32_t k = (addr - 0x400) >> 4;
+    switch (addr & 0xF) {
+      case 0x0:
+        return view.car_power[k];
+      case 0x4:
+        return 0;  // no per-window update in this release
+      case 0x8:
+        return view.car_weight[k];
+      case 0xC:
+        return view.car_logw[k];
+      default:
+        break;
+    }
+  }
+  if (addr >= 0x500 && addr < 0x500 + 32 * iterations) {
+    const uint32_t i = (addr - 0x500) >> 5;
+    switch (addr & 0x1F) {
+      case 0x00:
+        return view.accepted_last[i];
+      case 0x04:
+        return view.merged_last[i];
+      case 0x08:
+        return view.dropped_last[i];
+      case 0x10:
+        return view.accepted_total[i];
+      case 0x14:
+        return view.merged_total[i];
+      case 0x18:
+        return view.dropped_total[i];
+      default:
+        break;
+    }
+  }
+  error = true;
+  return 0;
+}
+
+// Returns pslverr. With actions set, a commit, a statistics clear and memory
+// writes also reach the model state; without, only the view changes.
+bool ModelState::write_register(Registers& view, uint32_t addr, uint32_t data,
+                                uint32_t strb, uint64_t cycle, bool actions) {
+  bool unused_error = false;
+  uint32_t unused_known = 0;
+  read_register(view, addr, unused_error, unused_known);
+  const bool mapped = !unused_error || addr == 0x054;
+  if (!mapped || (strb & 0xF) != 0xF) return true;
+
+  const uint32_t carriers = config.carriers;
+  const uint32_t slots = config.slots;
+
+  // Read-only ranges
+  const bool read_only =
+      addr == 0x000 || addr == 0x004 || addr == 0x008 || addr == 0x014 || addr == 0x030 ||
+      addr == 0x034 || addr == 0x038 || addr == 0x060 || addr == 0x064 || addr == 0x580 ||
+      addr == 0x584 || (addr >= 0x200 && addr < 0x200 + 16 * carriers) ||
+      (addr >= 0x400 && addr < 0x400 + 16 * carriers) || (addr >= 0x500 && addr < 0x600);
+  if (read_only) return true;
+
+  switch (addr) {
+    case 0x010:
+      if (data & 2) {
+        std::fill(view.accepted_total.begin(), view.accepted_total.end(), 0);
+        std::fill(view.merged_total.begin(), view.merged_total.end(), 0);
+        std::fill(view.dropped_total.begin(), view.dropped_total.end(), 0);
+        view.residual_total = 0;
+        view.window_count = 0;
+      }
+      if (data & 1) {
+        view.commit = true;
+        if (actions) start_commit(cycle);
+      }
+      return false;
+    case 0x018:
+      view.flags &= ~(data & kFlagMask);
+      return false;
+    case 0x020:
+      if (view.commit) return true;
+      view.shadow_controls.enable = data & 1;
+      return false;
+    case 0x024:
+      if (view.commit) return true;
+      view.shadow_controls.threshold = static_cast<uint16_t>(data & 0xFFFF);
+      return false;
+    case 0x028: {
+      if (view.commit) return true;
+      // Reserved bits are ignored, so only bits 6 to 0 are range checked
+      const int guard = static_cast<int>(data & 0x7F);
+      if (guard < 4 || guard > 64) return true;
+      view.shadow_controls.guard = guard;
+      return false;
+    }
+    case 0x040:
+      view.fair_step = static_cast<uint16_t>(data & 0xFFFF);
+      return false;
+    case 0x044:
+      view.fair_floor = static_cast<uint16_t>(data & 0xFFFF);
+      return false;
+    case 0x048:
+      view.fair_ceiling = static_cast<uint16_t>(data & 0xFFFF);
+      return false;
+    case 0x050:
+      view.proto_addr = data & 0xF7F;
+      return false;
+    case 0x054: {
+      const uint32_t slot = (view.proto_addr >> 8) & 0xF;
+      const uint32_t word = view.proto_addr & 0x7F;
+      if (slot >= slots || slot_in_use(view, static_cast<int>(slot))) {
+        view.flags |= kProtoRefused;
+        return true;
+      }
+      if (actions) {
+        proto[slot][word] = data;
+        proto_written[slot][word] = true;
+      }
+      view.proto_addr = (view.proto_addr & 0xF00) | ((word + 1) & 0x7F);
+      return false;
+    }
+    default:
+      break;
+  }
+
+  if (addr >= 0x100 && addr < 0x100 + 16 * carriers) {
+    if (view.commit) return true;
+    CarrierEntry& entry = view.shadow_table[(addr - 0x100) >> 4];
+    switch (addr & 0xF) {
+      case 0x0:
+        entry.offset = static_cast<int32_t>(data);
+        return false;
+      case 0x4:
+        if (((data >> 8) & 0xF) >= slots) return true;
+        entry.enable = data & 1;
+        entry.slot = static_cast<int>((data >> 8) & 0xF);
+        return false;
+      case 0x8:
+        entry.budget = static_cast<uint16_t>(data & 0xFFFF);
+        return false;
+      default:
+        return true;
+    }
+  }
+  if (addr >= 0x300 && addr < 0x300 + 4 * slots) {
+    const int slot = static_cast<int>((addr - 0x300) >> 2);
+    if (slot_in_use(view, slot)) {
+      view.flags |= kProtoRefused;
+      return true;
+    }
+    view.slot_energy[slot] = data & 0xFFFFFF;
+    return false;
+  }
+  return true;
+}
+
+// =============================================================================
+// Sample path entry
+// =============================================================================
+
+size_t ModelState::window_at(size_t& cursor, int64_t beat) const {
+  while (cursor + 1 < window_first.size() && window_first[cursor + 1] <= beat) ++cursor;
+  return cursor;
+}
+
+void ModelState::push_samples(const Sample* samples, bool marker, uint64_t cycle) {
+  const int64_t beat = static_cast<int64_t>(accept.size());
+  accept.push_back(cycle);
+  markers.push_back(marker ? 1 : 0);
+  tick(cycle);
+  settle(cycle);
+  check_starts(cycle);
+  if (marker) window_start(beat, cycle);
+
+  IterationPath& first = paths.front();
+  for (int lane = 0; lane < config.lanes; ++lane) {
+    const int64_t n = samples_pushed++;
+    store_input(first, n, samples[lane], std::complex<double>(samples[lane].i, samples[lane].q));
+  }
+  run_paths();
+}
+
+// =============================================================================
+// Public interface
+// =============================================================================
+
+Model::Model(const Config& config) : state_(std::make_unique<ModelState>(config)) {}
+
+Model::~Model() = default;
+
+const Config& Model::config() const { return state_->config; }
+
+void Model::reset(uint64_t cycle) {
+  ModelState& state = *state_;
+  state.clear(cycle);
+  state.peak_log.clear();
+  state.start_log.clear();
+  state.update_log.clear();
+  state.build_log.clear();
+}
+
+bool Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t cycle) {
+  ModelState& state = *state_;
+  state.tick(cycle);
+  state.settle(cycle);
+  state.settle_registers(cycle);
+
+  const bool open = !state.events.empty();
+  const bool error = state.write_register(state.regs, addr, data, strb, cycle, true);
+  if (!open) return error;
+
+  // An unsettled register change must not alter the outcome of the write
+  Registers ahead = state.speculative(cycle);
+  const bool ahead_error = state.write_register(ahead, addr, data, strb, cycle, false);
+  Registers after = state.regs;
+  for (const RegisterEvent& event : state.events) {
+    if (event.low <= cycle) event.apply(after);
+  }
+  bool differs = ahead_error != error;
+  bool unused_error = false;
+  uint32_t unused_known = 0;
+  for (uint32_t probe = 0; probe < 0x600 && !differs; probe += 4) {
+    if (probe == 0x054) continue;
+    differs = state.read_register(ahead, probe, unused_error, unused_known) !=
+              state.read_register(after, probe, unused_error, unused_known);
+  }
+  if (differs) state.hazard(cycle, "register write races a register change");
+  return error;
+}
+
+ReadResult Model::apb_read(uint32_t addr, uint64_t cycle) {
+  ModelState& state = *state_;
+  state.tick(cycle);
+  state.settle(cycle);
+  state.settle_registers(cycle);
+
+  ReadResult result{};
+  uint32_t known = 0;
+  result.data = state.read_register(state.regs, addr, result.error, known);
+  result.known = known;
+  result.exact = true;
+  result.alternate = result.data;
+  if (!state.events.empty()) {
+    Registers ahead = state.speculative(cycle);
+    bool ahead_error = false;
+    uint32_t ahead_known = 0;
+    const uint32_t other = state.read_register(ahead, addr, ahead_error, ahead_known);
+    if (other != result.data) {
+      result.exact = false;
+      result.alternate = other;
+    }
+  }
+
+  // Side effects of a prototype data read
+  if (addr == 0x054) {
+    const uint32_t slot = (state.regs.proto_addr >> 8) & 0xF;
+    if (result.error) {
+      state.regs.flags |= kProtoRefused;
+    } else {
+      const uint32_t word = state.regs.proto_addr & 0x7F;
+      state.regs.proto_addr = (slot << 8) | ((word + 1) & 0x7F);
+    }
+  }
+  return result;
+}
+
+void Model::power_beat(int tid, uint32_t power, bool last, uint64_t cycle) {
+  (void)last;
+  ModelState& state = *state_;
+  state.tick(cycle);
+  if (tid >= 0 && tid < state.config.carriers) {
+    state.add_event(cycle + 2, cycle + 2,
+                    [tid, power](Registers& view) { view.car_power[tid] = power; });
+  } else {
+    state.add_event(cycle + 2, cycle + 3,
+                    [](Registers& view) { view.flags |= kSidebandIndex; });
+  }
+}
+
+void Model::output_taken(uint64_t cycle) {
+  ModelState& state = *state_;
+  state.tick(cycle);
+  state.taken.push_back(cycle);
+  state.check_starts(cycle);
+}
+
+void Model::push_beat(uint64_t tdata, bool marker, uint64_t cycle) {
+  Sample samples[2];
+  samples[0] = unpack_sample(static_cast<uint32_t>(tdata));
+  samples[1] = unpack_sample(static_cast<uint32_t>(tdata >> 32));
+  state_->push_samples(samples, marker, cycle);
+}
+
+void Model::push_beat(const Sample* samples, bool marker, uint64_t cycle) {
+  state_->push_samples(samples, marker, cycle);
+}
+
+void Model::advance(uint64_t cycle) {
+  ModelState& state = *state_;
+  state.tick(cycle);
+  state.settle(cycle);
+  state.settle_registers(cycle);
+}
+
+bool Model::pop_output(OutputBeat& beat) {
+  ModelState& state = *state_;
+  if (state.outputs.empty()) return false;
+  beat = state.outputs.front();
+  state.outputs.pop_front();
+  return true;
+}
+
+uint64_t Model::beats_pushed() const { return state_->accept.size(); }
+
+uint64_t Model::beats_output() const { return state_->output_beats; }
+
+void Model::enable_double(bool on) { state_->double_on = on; }
+
+const std::vector<PeakEvent>& Model::peaks() const { return state_->peak_log; }
+
+const std::vector<StartEvent>& Model::starts() const { return state_->start_log; }
+
+const std::vector<WindowRecord>& Model::windows() const {
+  ModelState& state = *state_;
+  state.window_cache.clear();
+  for (const Window& window : state.windows) state.window_cache.push_back(window.record);
+  return state.window_cache;
+}
+
+const std::vector<UpdateRecord>& Model::updates() const { return state_->update_log; }
+
+const std::vector<BuildRecord>& Model::builds() const { return state_->build_log; }
+
+const std::vector<TimingHazard>& Model::hazards() const { return state_->hazard_log; }
+
+void Model::clear_logs() {
+  ModelState& state = *state_;
+  state.peak_log.clear();
+  state.start_log.clear();
+  state.update_log.clear();
+  state.build_log.clear();
+  state.hazard_log.clear();
+}
+
+const Pulse& Model::bank_pulse(int bank) const {
+  static const Pulse empty{};
+  const ModelState& state = *state_;
+  for (auto index = state.windows.size(); index > 0; --index) {
+    const Context& context = state.windows[index - 1].context;
+    if (context.bank_valid && context.bank == bank && context.build) {
+      return context.build->pulse;
+    }
+  }
+  return empty;
+}
+
+bool Model::bank_valid(int bank) const {
+  const ModelState& state = *state_;
+  for (const Window& window : state.windows) {
+    if (window.context.bank_valid && window.context.bank == bank) return true;
+  }
+  return false;
+}
+
+std::vector<uint32_t> Model::weights() const { return state_->weight; }
+
+std::vector<int16_t> Model::log_weights() const { return state_->log_weight; }
+
+void Model::set_timing_margin(uint64_t cycles) { state_->margin = cycles; }
+
+}  // namespace kcf

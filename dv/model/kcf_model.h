@@ -1,0 +1,246 @@
+// =============================================================================
+// kcf_model.h
+// Fixed-point and double-precision reference models
+// =============================================================================
+
+#ifndef KCF_MODEL_H
+#define KCF_MODEL_H
+
+#include <array>
+#include <complex>
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+namespace kcf {
+
+// =============================================================================
+// Build configuration
+// =============================================================================
+
+struct Config {
+  int lanes;
+  int carriers;
+  int iterations;
+  int generators;
+  int pulse_beats;
+  int slots;
+  int latency;     // beats, input beat j leaves with output beat j
+  int busy_beats;  // B, generator reuse distance in beats
+
+  static Config large();
+  static Config small();
+  bool is_small() const { return lanes == 1; }
+};
+
+// =============================================================================
+// Port-level values
+// =============================================================================
+
+struct Sample {
+  int16_t i;
+  int16_t q;
+};
+
+inline uint32_t pack_sample(Sample sample) {
+  return static_cast<uint16_t>(sample.i) |
+         (static_cast<uint32_t>(static_cast<uint16_t>(sample.q)) << 16);
+}
+
+inline Sample unpack_sample(uint32_t word) {
+  return Sample{static_cast<int16_t>(word & 0xFFFF),
+                static_cast<int16_t>(word >> 16)};
+}
+
+// Lane 0 sits in bits 31 to 0 of tdata, lane 1 in bits 63 to 32
+struct OutputBeat {
+  uint64_t index;  // input beat carried, counted from the first beat after reset
+  uint64_t tdata;
+  bool marker;
+  std::array<Sample, 2> samples;
+  std::array<std::complex<double>, 2> ideal;  // double model, LSB 2^-15, if enabled
+};
+
+struct ReadResult {
+  uint32_t data;
+  bool error;
+  bool exact;          // false: timing leaves the value open
+  uint32_t alternate;  // the other value the block may return when !exact
+  uint32_t known;      // bits the specification determines (memory never written)
+};
+
+// =============================================================================
+// Decision logs
+// =============================================================================
+
+enum class PeakOutcome {
+  Ignored,   // window disabled or without a valid bank
+  Merged,
+  Started,   // accepted and given a generator
+  Dropped,   // accepted, no generator free
+};
+
+struct PeakEvent {
+  int iteration;
+  int64_t m;        // detection index, m = 2n + phase for sample n
+  int64_t beat;     // beat of sample floor(m / 2)
+  uint64_t window;  // window sequence number, 0 before the first marker
+  PeakOutcome outcome;
+  int generator;    // -1 unless Started
+  int bank;         // -1 unless Started
+};
+
+struct StartEvent {
+  int iteration;
+  int64_t m;
+  int64_t beat;
+  uint64_t window;
+  int generator;
+  int bank;
+  int32_t c_i;  // LSB 2^-16, 19-bit signed
+  int32_t c_q;
+  uint32_t csq;  // |c|^2, LSB 2^-20
+  std::array<int32_t, 3> d_i;  // d[m-1], d[m], d[m+1], detection LSB
+  std::array<int32_t, 3> d_q;
+};
+
+// One complex tap per phase and tap index, Q2.14
+struct Pulse {
+  std::array<std::array<Sample, 255>, 2> taps;  // [phase][tap]
+};
+
+struct CarrierEntry {
+  bool enable;
+  int slot;
+  uint16_t budget;
+  int32_t offset;
+};
+
+struct WindowRecord {
+  uint64_t window;
+  int64_t first_beat;     // -1 for window 0
+  uint64_t start_cycle;   // acceptance cycle of the first beat
+  bool enable;
+  uint16_t threshold;
+  int guard;
+  bool bank_valid;
+  int bank;
+  bool committed;         // the window took effect from a commit
+  bool overrun;
+  std::vector<uint32_t> accepted;  // per iteration
+  std::vector<uint32_t> merged;
+  std::vector<uint32_t> dropped;
+  uint32_t residual;
+  uint64_t csq_sum;       // S, sum of |c|^2 over every start of the window
+  bool published;
+};
+
+// One weight update of the carrier-weight loop
+struct UpdateRecord {
+  uint64_t measured_window;  // window whose S and report were used
+  bool commit;               // normalization for a commit, not a measurement
+  bool held;                 // weights held (missing report or S zero)
+  uint32_t flags;            // FLAGS bits this update set
+  std::vector<int16_t> evm;     // Q8.8 per carrier
+  std::vector<int16_t> logw;    // Q5.11 per carrier
+  std::vector<uint32_t> weight; // Q1.17 per carrier
+};
+
+// One pulse build into a bank
+struct BuildRecord {
+  int bank;
+  bool abandoned;
+  bool commit;                  // built from a committed table
+  uint64_t start_cycle;
+  uint64_t complete_cycle;      // valid unless abandoned
+  std::vector<CarrierEntry> table;
+  std::vector<uint32_t> weight; // Q1.17 used for the build
+  std::vector<uint32_t> energy; // SLOT_ENERGY of each carrier's slot
+  Pulse pulse;
+  Sample center;
+};
+
+// A decision that the specification leaves to timing, which a test avoids
+struct TimingHazard {
+  uint64_t cycle;
+  std::string what;
+};
+
+// =============================================================================
+// Fixed-point model
+// =============================================================================
+
+class ModelState;
+
+class Model {
+ public:
+  explicit Model(const Config& config);
+  ~Model();
+  Model(const Model&) = delete;
+  Model& operator=(const Model&) = delete;
+
+  const Config& config() const;
+
+  // Reset, called at the cycle of its release
+  void reset(uint64_t cycle = 0);
+
+  // Port events, in the order of their cycles. Cycles never decrease.
+  bool apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t cycle);
+  ReadResult apb_read(uint32_t addr, uint64_t cycle);
+  void power_beat(int tid, uint32_t power, bool last, uint64_t cycle);
+  void push_beat(uint64_t tdata, bool marker, uint64_t cycle);
+  void push_beat(const Sample* samples, bool marker, uint64_t cycle);
+  void advance(uint64_t cycle);
+
+  // Optional: the cycle of each m_axis transfer. It bounds the pipeline step
+  // of later input beats, which narrows the timing left open by stalls.
+  void output_taken(uint64_t cycle);
+
+  // Outputs in beat order, as soon as the model has enough look-ahead
+  bool pop_output(OutputBeat& beat);
+  uint64_t beats_pushed() const;
+  uint64_t beats_output() const;
+
+  // Double-precision model run from this model's decisions; off by default
+  void enable_double(bool on);
+
+  // Logs since reset. clear_logs() empties all but the windows, and reset()
+  // empties all but the hazards.
+  const std::vector<PeakEvent>& peaks() const;
+  const std::vector<StartEvent>& starts() const;
+  const std::vector<WindowRecord>& windows() const;
+  const std::vector<UpdateRecord>& updates() const;
+  const std::vector<BuildRecord>& builds() const;
+  const std::vector<TimingHazard>& hazards() const;
+  void clear_logs();
+
+  // Current state
+  const Pulse& bank_pulse(int bank) const;
+  bool bank_valid(int bank) const;
+  std::vector<uint32_t> weights() const;
+  std::vector<int16_t> log_weights() const;
+
+  // Hazards closer than this many cycles to a deciding event are logged
+  void set_timing_margin(uint64_t cycles);
+
+ private:
+  std::unique_ptr<ModelState> state_;
+};
+
+}  // namespace kcf
+
+#endif
+
+// =============================================================================
+// Changes
+// =============================================================================
+// 1  First version of the interface.
+// 2  ReadResult.known marks bits the specification leaves open (a prototype
+//    word never written since power-up reads as unknown).
+// 3  reset() keeps the hazard log, so a test can check it at its end.
+// 4  output_taken() added. Register timing follows the build timing table
+//    (an entry shows to reads from the cycle after it), window starts count
+//    from the cycle the first beat enters the pipeline, and the default
+//    timing margin is zero.

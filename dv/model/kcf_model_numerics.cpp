@@ -1,0 +1,317 @@
+// =============================================================================
+// kcf_model_numerics.cpp
+// Integer recipes of detection, correction, synthesis and weights
+// =============================================================================
+
+#include "kcf_model_numerics.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace kcf {
+
+namespace {
+
+int64_t round_half_up(double value) {
+  return static_cast<int64_t>(std::floor(value + 0.5));
+}
+
+int bit_length(uint64_t value) {
+  int length = 0;
+  while (value != 0) {
+    ++length;
+    value >>= 1;
+  }
+  return length;
+}
+
+int64_t saturate(int64_t value, int64_t limit) {
+  return std::max(-limit, std::min(limit, value));
+}
+
+int16_t saturate16(int64_t value) {
+  return static_cast<int16_t>(std::max<int64_t>(-32768, std::min<int64_t>(32767, value)));
+}
+
+}  // namespace
+
+// =============================================================================
+// Correction
+// =============================================================================
+
+const CorrectionTables& correction_tables() {
+  static const CorrectionTables tables = [] {
+    CorrectionTables built{};
+    for (int n = 0; n < 96; ++n) {
+      built.rs[n] = round_half_up(4096.0 / std::sqrt(2.0 * n + 65.0));
+    }
+    for (int n = 0; n < 64; ++n) {
+      built.rc[n] = round_half_up(65536.0 / (2.0 * n + 129.0));
+    }
+    for (int n = 0; n < 32; ++n) {
+      const double base = 2.0 * n + 257.0;
+      built.c0[n] = round_half_up(std::ldexp(std::sqrt(base), 22));
+      built.c1[n] = round_half_up(std::ldexp(1.0 / std::sqrt(base), 21));
+      built.c2[n] = round_half_up(std::ldexp(1.0 / (base * std::sqrt(base)), 24));
+    }
+    return built;
+  }();
+  return tables;
+}
+
+Correction correction(const std::array<int32_t, 3>& d_i,
+                      const std::array<int32_t, 3>& d_q, uint32_t threshold) {
+  const CorrectionTables& table = correction_tables();
+
+  // Energies and parabola terms
+  const int64_t e0 = int64_t{d_i[0]} * d_i[0] + int64_t{d_q[0]} * d_q[0];
+  const int64_t e1 = int64_t{d_i[1]} * d_i[1] + int64_t{d_q[1]} * d_q[1];
+  const int64_t e2 = int64_t{d_i[2]} * d_i[2] + int64_t{d_q[2]} * d_q[2];
+  const int64_t a = e2 - e0;
+  const int64_t d = 2 * e1 - e0 - e2;
+  const int64_t magnitude_a = a < 0 ? -a : a;
+  if (e1 == 0) return Correction{0, 0, 0};
+
+  // Reciprocal square root of E1
+  const int z = 36 - bit_length(static_cast<uint64_t>(e1));
+  const int k = z >> 1;
+  const int64_t n = e1 << (2 * k);
+  const int64_t y0 = table.rs[(n >> 29) - 32];
+  const int64_t h0 = ((int64_t{1} << 34) - (n >> 18) * y0 * y0) >> 12;
+  const int64_t y1 = (y0 << 8) + ((y0 * h0) >> 15);
+  const int64_t h1 = ((int64_t{1} << 50) - (n >> 10) * ((y1 * y1) >> 8)) >> 22;
+  const int64_t y2 = (y1 << 7) + ((y1 * h1) >> 22);
+
+  // Parabola excess
+  int64_t excess = 0;
+  if (d > 0 && magnitude_a > 0) {
+    const int w = 37 - bit_length(static_cast<uint64_t>(d));
+    const int64_t m = d << w;
+    const int64_t v0 = table.rc[(m >> 30) - 64];
+    const int64_t g0 = ((int64_t{1} << 26) - (m >> 19) * v0) >> 4;
+    const int64_t v1 = (v0 << 8) + ((v0 * g0) >> 14);
+    const int64_t g1 = ((int64_t{1} << 51) - (m >> 2) * v1) >> 21;
+    const int64_t v2 = (v1 << 7) + ((v1 * g1) >> 23);
+
+    const int j = 36 - bit_length(static_cast<uint64_t>(magnitude_a));
+    const int64_t h = magnitude_a << j;
+    const int64_t x = ((h >> 11) * y2) >> 24;
+    const int64_t x2 = (x * x) >> 24;
+    const int64_t q = (x2 * v2) >> 24;
+    const int s = w + 2 * k - 2 * j - 3;
+    if (s > 0) {
+      excess = int64_t{1} << 22;
+    } else {
+      const int64_t shifted = (-s >= 63) ? 0 : (q >> (-s));
+      excess = std::min(int64_t{1} << 22, shifted);
+    }
+  }
+
+  // Square root of 1 + u
+  const int segment = static_cast<int>(std::min<int64_t>(excess >> 17, 31));
+  const int64_t offset = excess - (int64_t{segment} << 17) - (int64_t{1} << 16);
+  const int64_t root = table.c0[segment] + ((table.c1[segment] * offset) >> 16) -
+                       ((table.c2[segment] * ((offset * offset) >> 15)) >> 22);
+
+  // Gain
+  const int64_t p = int64_t{threshold} * y2;
+  const int64_t y = (k <= 16) ? (p >> (16 - k)) : (p << 1);
+  const int64_t gain = (root > y) ? root - y : 0;
+
+  // Correction and squared magnitude
+  const int64_t limit = (int64_t{1} << 18) - 1;
+  const int64_t half = int64_t{1} << 24;
+  const int64_t c_i = saturate((int64_t{d_i[1]} * gain + half) >> 25, limit);
+  const int64_t c_q = saturate((int64_t{d_q[1]} * gain + half) >> 25, limit);
+  const int64_t csq = (c_i * c_i + c_q * c_q) >> 12;
+  return Correction{static_cast<int32_t>(c_i), static_cast<int32_t>(c_q),
+                    static_cast<uint32_t>(csq)};
+}
+
+std::complex<double> ideal_correction(const std::array<std::complex<double>, 3>& d,
+                                      double threshold) {
+  const double e0 = std::norm(d[0]);
+  const double e1 = std::norm(d[1]);
+  const double e2 = std::norm(d[2]);
+  if (e1 == 0.0) return {0.0, 0.0};
+  const double a = e2 - e0;
+  const double dd = 2.0 * e1 - e0 - e2;
+  double height = e1;
+  if (dd > 0.0) height = std::min(e1 + a * a / (8.0 * dd), 1.25 * e1);
+  const double root = std::sqrt(height);
+  if (root <= threshold) return {0.0, 0.0};
+  return d[1] / std::sqrt(e1) * (root - threshold);
+}
+
+// =============================================================================
+// Detection
+// =============================================================================
+
+const Interpolator& Interpolator::get() {
+  static const Interpolator filter = [] {
+    Interpolator built;
+    built.taps = {83263, -27277, 15806, -10711, 7759, -5800, 4393, -3335,
+                  2516,  -1876,  1372,  -977,   672,  -440,  403};
+    built.shift = 17;
+    for (int32_t tap : built.taps) built.ideal.push_back(std::ldexp(tap, -17));
+    return built;
+  }();
+  return filter;
+}
+
+uint32_t detection_energy(int32_t i, int32_t q) {
+  return static_cast<uint32_t>((int64_t{i} * i + int64_t{q} * q) >> 14);
+}
+
+uint32_t threshold_power(uint32_t threshold) {
+  return static_cast<uint32_t>((uint64_t{threshold} * threshold) >> 16);
+}
+
+bool above_threshold(uint32_t before, uint32_t center, uint32_t after, uint32_t power) {
+  if (center > power) return true;
+  const int64_t slope = int64_t{after} - before;
+  const int64_t curvature = 2 * int64_t{center} - before - after;
+  return 8 * curvature * (int64_t{power} - center) < slope * slope;
+}
+
+bool qualifies(const uint32_t* energy, int guard, uint32_t threshold) {
+  guard = std::max(4, std::min(64, guard));
+  if (!(energy[1] > energy[0])) return false;
+  if (!above_threshold(energy[0], energy[1], energy[2], threshold_power(threshold))) {
+    return false;
+  }
+  for (int j = 1; j <= guard; ++j) {
+    if (energy[1 + j] > energy[1]) return false;
+  }
+  return true;
+}
+
+// =============================================================================
+// Synthesis
+// =============================================================================
+
+const std::array<int32_t, 4096>& sine_table() {
+  static const std::array<int32_t, 4096> table = [] {
+    std::array<int32_t, 4096> built{};
+    const double pi = std::acos(-1.0);
+    for (int i = 0; i <= 1024; ++i) {
+      const double value = 65536.0 * std::sin(2.0 * pi * i / 4096.0);
+      built[i] = static_cast<int32_t>(std::round(value));
+    }
+    for (int i = 1025; i <= 2048; ++i) built[i] = built[2048 - i];
+    for (int i = 2049; i < 4096; ++i) built[i] = -built[i - 2048];
+    return built;
+  }();
+  return table;
+}
+
+int16_t prototype_coefficient(const uint32_t* words, int offset) {
+  if (offset == 0) return 0;
+  const uint32_t word = words[(offset - 1) >> 1];
+  const uint32_t half = ((offset - 1) & 1) ? (word >> 16) : (word & 0xFFFF);
+  return static_cast<int16_t>(half);
+}
+
+void synthesize(const std::vector<SynthCarrier>& carriers, Pulse& pulse) {
+  const std::array<int32_t, 4096>& sine = sine_table();
+  const int64_t modulus_mask = (int64_t{1} << 33) - 1;
+  for (int u = -255; u <= 254; ++u) {
+    const int magnitude = u < 0 ? -u : u;
+    int64_t sum_i = 0;
+    int64_t sum_q = 0;
+    for (const SynthCarrier& carrier : carriers) {
+      const int64_t p = (magnitude == 0) ? 32768 : prototype_coefficient(carrier.words, magnitude);
+      const int64_t b = (int64_t{carrier.weight} * p + (int64_t{1} << 14)) >> 15;
+      const int64_t theta =
+          (int64_t{carrier.offset} * magnitude + (int64_t{1} << 20)) & modulus_mask;
+      const int index = static_cast<int>(theta >> 21);
+      const int64_t cosine = sine[(index + 1024) & 4095];
+      const int64_t sine_value = sine[index];
+      sum_i += b * cosine;
+      sum_q += (u >= 0) ? b * sine_value : -b * sine_value;
+    }
+    const int64_t half = int64_t{1} << 18;
+    const int phase = u & 1;
+    const int tap = (u + 254 + phase) / 2;
+    pulse.taps[phase][tap] =
+        Sample{saturate16((sum_i + half) >> 19), saturate16((sum_q + half) >> 19)};
+  }
+}
+
+std::vector<std::complex<double>> synthesize_ideal(
+    const std::vector<SynthCarrier>& carriers) {
+  const double pi = std::acos(-1.0);
+  std::vector<std::complex<double>> composite(510);
+  for (int u = -255; u <= 254; ++u) {
+    const int magnitude = u < 0 ? -u : u;
+    std::complex<double> sum = 0.0;
+    for (const SynthCarrier& carrier : carriers) {
+      const double p =
+          (magnitude == 0) ? 1.0 : prototype_coefficient(carrier.words, magnitude) / 32768.0;
+      const double weight = carrier.weight / 131072.0;
+      const double angle = 2.0 * pi * static_cast<double>(carrier.offset) * u / 8589934592.0;
+      sum += weight * p * std::polar(1.0, angle);
+    }
+    composite[u + 255] = sum;
+  }
+  return composite;
+}
+
+// =============================================================================
+// Weights
+// =============================================================================
+
+std::vector<uint32_t> normalize(const std::vector<int16_t>& log_weight,
+                                const std::vector<bool>& in_use) {
+  static const int64_t constants[11] = {131028, 130983, 130895, 130718, 130364, 129660,
+                                        128263, 125515, 120194, 110218, 92682};
+  const size_t count = log_weight.size();
+  std::vector<uint32_t> weight(count, 0);
+
+  int64_t largest = 0;
+  bool any = false;
+  for (size_t k = 0; k < count; ++k) {
+    if (!in_use[k]) continue;
+    if (!any || log_weight[k] > largest) largest = log_weight[k];
+    any = true;
+  }
+  if (!any) return weight;
+
+  std::vector<int64_t> share(count, 0);
+  int64_t total = 0;
+  int reference = -1;
+  for (size_t k = 0; k < count; ++k) {
+    if (!in_use[k]) continue;
+    const int64_t difference = largest - log_weight[k];
+    const int64_t whole = difference >> 11;
+    const int64_t fraction = difference & 2047;
+    int64_t x = 131072;
+    for (int i = 10; i >= 0; --i) {
+      if ((fraction >> i) & 1) x = (x * constants[i] + (int64_t{1} << 16)) >> 17;
+    }
+    share[k] = (whole >= 18) ? 0 : (x >> whole);
+    total += share[k];
+    if (difference == 0 && reference < 0) reference = static_cast<int>(k);
+  }
+
+  const int64_t reciprocal = (int64_t{1} << 34) / total;
+  int64_t assigned = 0;
+  for (size_t k = 0; k < count; ++k) {
+    if (!in_use[k] || static_cast<int>(k) == reference) continue;
+    weight[k] = static_cast<uint32_t>((share[k] * reciprocal + (int64_t{1} << 16)) >> 17);
+    assigned += weight[k];
+  }
+  weight[reference] = static_cast<uint32_t>((int64_t{1} << 17) - assigned);
+  return weight;
+}
+
+uint32_t prototype_energy(const uint32_t* words) {
+  double sum = 1.0;
+  for (int offset = 1; offset <= 255; ++offset) {
+    const double p = prototype_coefficient(words, offset) / 32768.0;
+    sum += 2.0 * p * p;
+  }
+  return static_cast<uint32_t>(round_half_up(std::ldexp(sum, 15)));
+}
+
+}  // namespace kcf
