@@ -48,10 +48,50 @@ $(BUILDS:%=elab-%): elab-%: rtl/kcf_%.f scripts/elab.ys
 # Tests
 # -----------------------------------------------------------------------------
 
+UNIT_DIRS := dv/unit/detect dv/unit/excess dv/unit/synth
+
+include dv/tests.mk
+
+.PHONY: unit $(UNIT_DIRS:%=unit-%)
+
+# Unit tests first, then the top-level tests of both builds
+test: unit
+
+unit: $(UNIT_DIRS:%=unit-%)
+
+$(UNIT_DIRS:%=unit-%): unit-%:
+	$(MAKE) --no-print-directory -C $* test_large test_small
+
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
 
+include syn/synth.mk
+
+# -----------------------------------------------------------------------------
+# Formal proofs and coverage
+# -----------------------------------------------------------------------------
+
+-include dv/formal/formal.mk
+-include dv/coverage.mk
+
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
+
+.PHONY: mutants mutant_test
+
+# Planted faults, each applied to a copy of the tree by scripts/mutants.py
+mutants:
+	python3 scripts/mutants.py run
+
+# The test that a mutant row names, run inside the mutant's copy
+mutant_test:
+	@case "$(MUTANT_TEST)" in \
+	  unit_detect) $(MAKE) --no-print-directory -C dv/unit/detect test_large test_small ;; \
+	  unit_excess) $(MAKE) --no-print-directory -C dv/unit/excess test_large test_small ;; \
+	  unit_synth)  $(MAKE) --no-print-directory -C dv/unit/synth test ;; \
+	  top_*)       $(MAKE) --no-print-directory test_small TESTS=$(MUTANT_TEST:top_%=%) && \
+	               $(MAKE) --no-print-directory test_large TESTS=$(MUTANT_TEST:top_%=%) ;; \
+	  *) echo "unknown mutant test $(MUTANT_TEST)" >&2; exit 2 ;; \
+	esac

@@ -1,0 +1,100 @@
+// =============================================================================
+// kcf_tb_tests.h
+// Test list and shared scenario helpers
+// =============================================================================
+
+#ifndef KCF_TB_TESTS_H
+#define KCF_TB_TESTS_H
+
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "kcf_tb_bench.h"
+#include "kcf_tb_signal.h"
+
+namespace kcf_tb {
+
+struct TestContext {
+  Bench& bench;
+  std::string prototype_file;
+  uint64_t seed;
+};
+
+struct TestCase {
+  const char* name;
+  uint64_t seed;
+  void (*body)(TestContext&);
+};
+
+const std::vector<TestCase>& test_list();
+
+// =============================================================================
+// Scenario
+// =============================================================================
+
+struct Setup {
+  std::vector<CarrierSpec> carriers;
+  double rms_dbfs = -12.0;
+  double threshold_db = 7.0;  // above the composite RMS
+  int threshold = -1;         // code, overrides threshold_db
+  int guard = 16;
+  bool enable = true;
+};
+
+using RegisterWrite = std::pair<uint32_t, uint32_t>;
+
+class Scenario {
+ public:
+  Scenario(TestContext& context, const Setup& setup);
+
+  Bench& bench() { return bench_; }
+  OfdmSource& source() { return *source_; }
+  const Setup& setup() const { return setup_; }
+  const PrototypeSet& prototypes() const { return prototypes_; }
+  uint16_t threshold_code(double threshold_db) const;
+
+  // Programming, as lists of writes so that a bare model can replay them
+  std::vector<RegisterWrite> prototype_writes() const;
+  std::vector<RegisterWrite> table_writes(const Setup& setup) const;
+  int slot_of(int bandwidth_mhz) const;
+  void apply(const std::vector<RegisterWrite>& writes);
+  void load_prototypes();
+  void program(const Setup& setup);
+  void commit();
+  void wait_pulse_ready(uint64_t limit = 40000);
+  void configure();  // load, program, commit and wait
+
+  // Stream from the OFDM record
+  void queue_window(uint64_t beats);
+  void queue_beats(uint64_t beats);
+  void queue_flush();
+  void silence_next_report(int carrier) { silenced_carrier_ = carrier; }
+  uint64_t queued_beats() const { return next_beat_; }
+  const std::vector<uint64_t>& marker_beats() const { return marker_beats_; }
+  void ensure_samples(size_t samples);
+  uint64_t beat_word(uint64_t beat);
+  std::vector<uint32_t> report(size_t begin_sample, size_t end_sample) const;
+
+  // Run until the queued input is taken, reading every window's statistics
+  void run_windows();
+  void read_statistics();
+  void finish(bool check_double = true);
+
+ private:
+  Bench& bench_;
+  Setup setup_;
+  PrototypeSet prototypes_;
+  std::unique_ptr<OfdmSource> source_;
+  std::vector<int> slot_bandwidths_;
+  uint64_t next_beat_ = 0;
+  std::vector<uint64_t> marker_beats_;
+  size_t statistics_read_ = 0;
+  int silenced_carrier_ = -1;
+};
+
+}  // namespace kcf_tb
+
+#endif

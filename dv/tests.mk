@@ -1,0 +1,66 @@
+# =============================================================================
+# tests.mk
+# Top-level Verilator testbench builds and test runs
+# =============================================================================
+
+TB_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+TB_BUILD_DIR ?= $(TB_ROOT)/build
+TB_JOBS      ?= 3
+TESTS        ?=
+
+TB_SOURCES   := $(wildcard $(TB_ROOT)/dv/tb/*.cpp)
+include $(TB_ROOT)/dv/model/model.mk
+
+TB_MODEL     := $(KCF_MODEL_SOURCES)
+TB_DEPENDS   := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.f \
+                  $(TB_ROOT)/dv/tb/*.cpp $(TB_ROOT)/dv/tb/*.h \
+                  $(TB_ROOT)/dv/model/*.cpp $(TB_ROOT)/dv/model/*.h)
+TB_LARGE_BIN := $(TB_BUILD_DIR)/tb-large/kcf_tb
+TB_SMALL_BIN := $(TB_BUILD_DIR)/tb-small/kcf_tb
+
+# Generated code is built with -O2, because Verilator's default is -Os
+TB_VERILATOR := verilator --cc --exe --build -j 2 --assert -Wno-fatal -O2 \
+                --x-assign unique --x-initial unique --top-module kcf_top \
+                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
+                -CFLAGS "-std=c++17 -I$(TB_ROOT)/dv/tb -I$(TB_ROOT)/dv/model" \
+                -CFLAGS '-DKCF_TB_CASES_DIR=\"$(TB_ROOT)/dv/tests/cases\"'
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+
+# The compiler output goes to a log, shown only when the build fails
+tb_build = mkdir -p $(2) && cd $(TB_ROOT) && \
+  { $(TB_VERILATOR) -f rtl/kcf_$(1).f $(3) --Mdir $(2) -o kcf_tb \
+    $(TB_SOURCES) $(TB_MODEL) > $(2)/build.log 2>&1 || \
+    { tail -n 40 $(2)/build.log; exit 1; }; } && \
+  echo "testbench $(1) built in $(2)"
+
+$(TB_LARGE_BIN): $(TB_DEPENDS)
+	@$(call tb_build,large,$(TB_BUILD_DIR)/tb-large,)
+
+$(TB_SMALL_BIN): $(TB_DEPENDS)
+	@$(call tb_build,small,$(TB_BUILD_DIR)/tb-small,-CFLAGS -DKCF_TB_BUILD_SMALL)
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+
+.PHONY: tb_large tb_small test_large test_small test
+
+tb_large: $(TB_LARGE_BIN)
+
+tb_small: $(TB_SMALL_BIN)
+
+test_large: $(TB_LARGE_BIN)
+	@TESTS="$(TESTS)" JOBS=$(TB_JOBS) bash $(TB_ROOT)/dv/tb/run_tests.sh \
+	  large $(TB_LARGE_BIN)
+
+test_small: $(TB_SMALL_BIN)
+	@TESTS="$(TESTS)" JOBS=$(TB_JOBS) bash $(TB_ROOT)/dv/tb/run_tests.sh \
+	  small $(TB_SMALL_BIN)
+
+test:
+	@$(MAKE) --no-print-directory -j2 -f $(TB_ROOT)/dv/tests.mk tb_large tb_small
+	@TESTS="$(TESTS)" JOBS=$(TB_JOBS) bash $(TB_ROOT)/dv/tb/run_tests.sh \
+	  large $(TB_LARGE_BIN) small $(TB_SMALL_BIN)
