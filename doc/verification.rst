@@ -56,6 +56,9 @@ latency            Latency constant across stalls, resets and swaps
 window_enable      Enable toggled at window boundaries
 swap_in_flight     Table swap with pulses in flight and long backpressure
 regs               Reset values, access types and every error response
+recommit           A second commit write while a complete pulse waits
+papr               Output PAPR at the 1e-4 point on the 4x-interpolated output
+fairness           EVM-to-budget spread and EVM estimate against measured EVM
 =================  ==============================================================
 
 ************
