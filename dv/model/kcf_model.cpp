@@ -12,18 +12,24 @@ namespace kcf {
 namespace {
 
 constexpr uint32_t kId         = 0x4B434601;
-constexpr int      kWindowMin  = 8192;
-constexpr int      kStepSlack  = 4;    // beats of doubt on derived pipeline steps
-constexpr uint64_t kPassTail   = 10;   // cycles from a free bank to PULSE_READY, less 510 N
-constexpr int64_t  kPulseReach = 128;  // samples a pulse reaches before its peak
+constexpr int      kWindowMin    = 8192;
+constexpr int      kStepSlack    = 4;    // beats of doubt on derived pipeline steps
+constexpr uint64_t kPassTail     = 10;   // cycles from a free bank to PULSE_READY, less 510 N
+constexpr int64_t  kPulseReach   = 128;  // samples a pulse reaches before its peak
 constexpr int64_t  kPublishSteps = 4;
 
-// FLAGS bits the model sets; the weight update flags never occur here
-constexpr uint32_t kOverrun       = 1u << 0;
-constexpr uint32_t kProtoRefused  = 1u << 3;
-constexpr uint32_t kSidebandIndex = 1u << 4;
-constexpr uint32_t kShortWindow   = 1u << 5;
-constexpr uint32_t kFlagMask      = 0x7F;
+// Register timing in access cycles. A change that holds in the register file
+// from cycle c is seen by a read whose access cycle is c + 1 or later.
+constexpr uint64_t kStartShows = 3;  // window start t, setup cycle t + 2
+constexpr uint64_t kStatsShows = 3;  // publication step s, setup cycle s + 2
+constexpr uint64_t kFlagEarly  = 2;  // other flags, setup cycle e + 1 at the earliest
+constexpr uint64_t kFlagLate   = 4;  // and e + 3 at the latest
+
+// FLAGS bits set here; the weight loop sets its own
+constexpr uint32_t kOverrun      = 1u << 0;
+constexpr uint32_t kProtoRefused = 1u << 3;
+constexpr uint32_t kShortWindow  = 1u << 5;
+constexpr uint32_t kFlagMask     = 0x7F;
 
 bool any_enabled(const std::vector<CarrierEntry>& table) {
   for (const CarrierEntry& entry : table) {
@@ -85,7 +91,10 @@ Latencies::Latencies(const Config& config) {
   iteration = detect + alloc + excess + cpg + pulse_pre + 3;
   const int busy = config.pulse_beats + config.lanes - 1;
   hold = excess + cpg + busy + 2;
-  normalize = 27 * config.carriers + 44;
+  normalize = 155 + 136 * config.carriers;
+  estimate = 42 + 81 * config.carriers;
+  update = 160 + 119 * config.carriers;
+  measure = (config.iterations - 1) * iteration + detect + alloc + excess;
 }
 
 // =============================================================================
@@ -104,6 +113,8 @@ void ModelState::clear(uint64_t cycle) {
   now = cycle;
   accept.clear();
   taken.clear();
+  step_earliest.clear();
+  step_latest.clear();
   markers.clear();
 
   regs = Registers{};
@@ -113,6 +124,7 @@ void ModelState::clear(uint64_t cycle) {
   regs.car_power.assign(carriers, 0);
   regs.car_weight.assign(carriers, 0);
   regs.car_logw.assign(carriers, 0);
+  regs.car_evm.assign(carriers, 0);
   for (auto* counts : {&regs.accepted_last, &regs.merged_last, &regs.dropped_last,
                        &regs.accepted_total, &regs.merged_total, &regs.dropped_total}) {
     counts->assign(config.iterations, 0);
@@ -123,6 +135,8 @@ void ModelState::clear(uint64_t cycle) {
   weight.assign(carriers, 0);
 
   commit_pending = false;
+  requests.clear();
+  taken_start = 0;
   committed_controls = Controls{};
   committed_table = regs.active_table;
   commit_cycle = 0;
@@ -131,12 +145,28 @@ void ModelState::clear(uint64_t cycle) {
   pending_log_weight = log_weight;
   pending_weight = weight;
   pass_wanted = false;
+  pass_commit = false;
+  pass_origin = 0;
   pass_earliest = 0;
+  pass_earliest_high = nullptr;
   pass_free_known = false;
   pass_free_step = -1;
   pass_event = false;
   pass_result.reset();
   active_bank = 0;
+
+  power_now.assign(carriers, 0);
+  reports.clear();
+  report_taken.assign(carriers, 0);
+  report_taken_cycle = 0;
+  updates.clear();
+  next_update = 0;
+  next_decide = 0;
+  engine_free = 0;
+  pass_starts.clear();
+  evm_now.assign(carriers, 0);
+  placement_inputs = PlacementInputs{};
+  lambda = config.lanes == 2 ? 1 : 0;
 
   boundaries.clear();
   pending_starts.clear();
@@ -146,6 +176,7 @@ void ModelState::clear(uint64_t cycle) {
   first.record.window = 0;
   first.record.first_beat = -1;
   first.record.start_cycle = cycle;
+  first.start = cycle;
   first.context.table = regs.active_table;
   first.record.threshold = first.context.controls.threshold;
   first.record.guard = first.context.controls.guard;
@@ -189,12 +220,24 @@ void ModelState::clear(uint64_t cycle) {
 // =============================================================================
 
 // The pipeline step that consumes input beat k follows the acceptance of beat
-// k. It comes no later than the acceptance of beat k + 2, because the input
-// slice holds two beats, and before the transfer of output beat k - N.
+// k and the step of beat k - 1. It waits for room in the output slice only
+// while output beats k - N - 2 and k - N - 1 are both still in it. It comes no
+// later than the acceptance of beat k + 2, because the input slice holds two
+// beats, and before the transfer of output beat k - N.
 uint64_t ModelState::step_low(int64_t step) const {
   if (step < 0) return 0;
   if (step >= static_cast<int64_t>(accept.size())) return kNever;
-  return accept[step] + 1;
+  while (static_cast<int64_t>(step_earliest.size()) <= step) {
+    const int64_t beat = static_cast<int64_t>(step_earliest.size());
+    uint64_t bound = accept[beat] + 1;
+    if (beat > 0) bound = std::max(bound, step_earliest[beat - 1] + 1);
+    const int64_t blocking = beat - config.latency - 2;
+    if (blocking >= 0 && blocking < static_cast<int64_t>(taken.size())) {
+      bound = std::max(bound, taken[blocking]);
+    }
+    step_earliest.push_back(bound);
+  }
+  return step_earliest[step];
 }
 
 uint64_t ModelState::step_high(int64_t step) const {
@@ -207,6 +250,21 @@ uint64_t ModelState::step_high(int64_t step) const {
   if (output >= 0 && output < static_cast<int64_t>(taken.size())) {
     bound = std::min(bound, taken[output] - 1);
   }
+
+  // Latest step from the acceptances and the transfers seen so far
+  while (static_cast<int64_t>(step_latest.size()) <= step &&
+         step_latest.size() < accept.size()) {
+    const int64_t beat = static_cast<int64_t>(step_latest.size());
+    uint64_t latest = accept[beat] + 1;
+    if (beat > 0) latest = std::max(latest, step_latest[beat - 1] + 1);
+    const int64_t blocking = beat - config.latency - 2;
+    if (blocking >= 0) {
+      if (blocking >= static_cast<int64_t>(taken.size())) break;
+      latest = std::max(latest, taken[blocking] + 1);
+    }
+    step_latest.push_back(latest);
+  }
+  if (step < static_cast<int64_t>(step_latest.size())) bound = std::min(bound, step_latest[step]);
   return bound;
 }
 
@@ -222,7 +280,13 @@ void ModelState::hazard(uint64_t cycle, const std::string& what) {
 void ModelState::add_event(uint64_t low, uint64_t high,
                            std::function<void(Registers&)> apply, int tag,
                            std::function<uint64_t()> resolve) {
-  events.push_back(RegisterEvent{low, high, std::move(apply), tag, std::move(resolve)});
+  events.push_back(RegisterEvent{low, high, std::move(apply), tag, std::move(resolve), nullptr});
+}
+
+// A flag whose event lies in cycles event to last_event
+void ModelState::flag_event(uint64_t event, uint64_t last_event, uint32_t bits) {
+  add_event(event + kFlagEarly, last_event == kNever ? kNever : last_event + kFlagLate,
+            [bits](Registers& view) { view.flags |= bits; });
 }
 
 void ModelState::drop_events(int tag, uint64_t cycle) {
@@ -279,8 +343,8 @@ Registers ModelState::speculative(uint64_t cycle) const {
 // =============================================================================
 
 // The counts of a window are published four pipeline steps after the first
-// beat of the next window leaves the last iteration, and they show from the
-// first or second cycle after that step.
+// beat of the next window leaves the last iteration, and they hold in the
+// register file from the second cycle after that step.
 void ModelState::publish_windows() {
   while (next_publish < windows.size() && windows[next_publish].end_beat >= 0) {
     const int64_t step = windows[next_publish].end_beat + config.latency + kPublishSteps;
@@ -290,22 +354,29 @@ void ModelState::publish_windows() {
     const size_t index = next_publish;
     auto resolve = [this, step]() {
       const uint64_t value = step_high(step);
-      return value == kNever ? kNever : value + 2;
+      return value == kNever ? kNever : value + kStatsShows;
     };
-    add_event(low + 1, high == kNever ? kNever : high + 2, [this, index](Registers& view) {
+
+    // A statistics clear in the same cycle wins over the totals
+    auto cleared = std::make_shared<bool>(false);
+    add_event(low + kStatsShows, high == kNever ? kNever : high + kStatsShows,
+              [this, index, cleared](Registers& view) {
       const WindowRecord& record = windows[index].record;
       for (int i = 0; i < config.iterations; ++i) {
         view.accepted_last[i] = record.accepted[i];
         view.merged_last[i] = record.merged[i];
         view.dropped_last[i] = record.dropped[i];
+        if (*cleared) continue;
         view.accepted_total[i] = saturating_add(view.accepted_total[i], record.accepted[i]);
         view.merged_total[i] = saturating_add(view.merged_total[i], record.merged[i]);
         view.dropped_total[i] = saturating_add(view.dropped_total[i], record.dropped[i]);
       }
       view.residual_last = record.residual;
+      if (*cleared) return;
       view.residual_total = saturating_add(view.residual_total, record.residual);
       view.window_count += 1;
-    }, kPlain, resolve);
+    }, kPublication, resolve);
+    events.back().totals_cleared = cleared;
     windows[index].record.published = true;
     ++next_publish;
   }
@@ -315,62 +386,76 @@ void ModelState::publish_windows() {
 // Pulse builds
 // =============================================================================
 
+// A commit write. Its request, which abandons the running work and places
+// the weights, follows in cycle a + 2.
 void ModelState::start_commit(uint64_t cycle) {
-  // A new commit abandons any build, complete or not, and any normalization
-  if (pass_wanted && pass_result) {
-    BuildRecord record{};
-    record.bank = pass_result->bank;
-    record.abandoned = true;
-    record.commit = true;
-    record.start_cycle = commit_cycle;
-    record.complete_cycle = 0;
-    record.table = pass_result->table;
-    record.weight = pass_result->weight;
-    record.energy = pass_result->energy;
-    record.pulse = pass_result->pulse;
-    record.center = pass_result->pulse.taps[0][127];
-    build_log.push_back(record);
-  }
-  drop_events(kPassReady, cycle);
-  drop_events(kNormalized, cycle);
-
   commit_pending = true;
   commit_cycle = cycle;
   committed_controls = regs.shadow_controls;
   committed_table = regs.shadow_table;
-  normalizing = true;
-  normalize_done = cycle + 2 + latency.normalize;
+  requests.push_back(cycle + 2);
+  boundaries.push_back({cycle + 2, cycle + 2});
+  if (any_enabled(committed_table)) {
+    add_event(cycle + 3, cycle + 3, [](Registers& view) { view.building = true; });
+  }
+}
 
-  // Step 1 of the normalization: carriers new to the table start at the mean
+void ModelState::process_request(uint64_t cycle) {
+  for (Update& update : updates) {
+    if (update.started && !update.finished) abandon_update(update, cycle);
+  }
+  if (normalizing) {
+    drop_events(kNormalized, cycle);
+    normalizing = false;
+  }
+  abandon_build(cycle);
+  const bool empty = !any_enabled(committed_table);
+  add_event(cycle, cycle + kFlagLate, [empty](Registers& view) {
+    view.pulse_ready = false;
+    if (empty) view.building = false;
+  });
+
+  // Placement for the committed table, then the normalization
   const std::vector<CarrierEntry>& in_force = windows.back().context.table;
   std::vector<int16_t> next_log = log_weight;
-  int64_t sum = 0;
-  int count = 0;
-  for (int k = 0; k < config.carriers; ++k) {
-    if (in_force[k].enable) {
-      sum += log_weight[k];
-      ++count;
+  std::vector<uint32_t> next_weight(config.carriers, 0);
+  if (!empty) {
+    PlacementTable before;
+    PlacementTable after;
+    std::vector<bool> in_use(config.carriers, false);
+    for (int k = 0; k < config.carriers; ++k) {
+      const int slot_before = in_force[k].slot % config.slots;
+      const int slot_after = committed_table[k].slot % config.slots;
+      before.enable.push_back(in_force[k].enable);
+      before.budget.push_back(in_force[k].budget);
+      before.energy.push_back(regs.slot_energy[slot_before]);
+      after.enable.push_back(committed_table[k].enable);
+      after.budget.push_back(committed_table[k].budget);
+      after.energy.push_back(regs.slot_energy[slot_after]);
+      in_use[k] = committed_table[k].enable;
     }
-  }
-  const int64_t mean = (count == 0) ? 0 : sum / count;
-  std::vector<bool> in_use(config.carriers, false);
-  for (int k = 0; k < config.carriers; ++k) {
-    in_use[k] = committed_table[k].enable;
-    if (committed_table[k].enable && !in_force[k].enable) {
-      next_log[k] = static_cast<int16_t>(mean);
-    }
+    const Placement placement = place(log_weight, before, after, report_taken, limits());
+    placement_inputs = PlacementInputs{log_weight, before, after, report_taken,
+                                       placement.log_weight, cycle + latency.normalize};
+    next_log = placement.log_weight;
+    next_weight = normalize_placed(next_log, in_use, placement.placed);
   }
   pending_log_weight = next_log;
-  pending_weight = normalize(next_log, in_use);
+  pending_weight = next_weight;
+  normalizing = true;
+  normalize_done = cycle + latency.normalize;
+  engine_free = normalize_done;
 
   UpdateRecord update{};
   update.measured_window = windows.size() - 1;
   update.commit = true;
   update.held = false;
   update.flags = 0;
-  update.evm.assign(config.carriers, 0);
+  update.evm = current_evm();
   update.logw = pending_log_weight;
   update.weight = pending_weight;
+  update.start_cycle = cycle;
+  update.power = report_taken;
   update_log.push_back(update);
 
   const std::vector<int16_t> shown_log = pending_log_weight;
@@ -382,39 +467,98 @@ void ModelState::start_commit(uint64_t cycle) {
     }
   }, kNormalized);
 
-  pass_wanted = any_enabled(committed_table);
-  pass_earliest = normalize_done;
-  pass_free_known = false;
-  pass_event = false;
-  pass_result.reset();
-  boundaries.push_back({cycle + (pass_wanted ? 2 : 0), cycle + 2});
-  add_event(cycle + 3, cycle + 4, [](Registers& view) { view.pulse_ready = false; });
-  if (!pass_wanted) return;
-  add_event(cycle + 3, cycle + 3, [](Registers& view) { view.building = true; });
-
-  // The slots of the build are write-protected from the commit on, so the
-  // pulse can be computed now
-  auto result = std::make_shared<BuildResult>();
-  result->bank = 1 - active_bank;
-  result->table = committed_table;
-  result->weight = pending_weight;
-  std::vector<SynthCarrier> carriers;
-  for (int k = 0; k < config.carriers; ++k) {
-    const CarrierEntry& entry = committed_table[k];
-    const int slot = entry.slot % config.slots;
-    result->energy.push_back(regs.slot_energy[slot]);
-    if (!entry.enable) continue;
-    carriers.push_back(SynthCarrier{entry.offset, pending_weight[k], proto[slot].data()});
-  }
-  synthesize(carriers, result->pulse);
-  result->ideal = synthesize_ideal(carriers);
-  pass_result = result;
+  if (empty) return;
+  const uint64_t ready = normalize_done;
+  set_build(committed_table, pending_weight, true, cycle, ready, [ready]() { return ready; });
 }
 
 void ModelState::finish_normalize() {
   log_weight = pending_log_weight;
   weight = pending_weight;
   normalizing = false;
+}
+
+LogLimits ModelState::limits() const {
+  return LogLimits{static_cast<int16_t>(regs.fair_floor), static_cast<int16_t>(regs.fair_ceiling)};
+}
+
+std::vector<int16_t> ModelState::current_evm() const {
+  std::vector<int16_t> evm;
+  for (uint32_t value : evm_now) evm.push_back(static_cast<int16_t>(value));
+  return evm;
+}
+
+// The pulse is computed when the build is set up, because the slots of its
+// table are write-protected from then on
+void ModelState::set_build(std::vector<CarrierEntry> table, std::vector<uint32_t> build_weight,
+                           bool commit, uint64_t origin, uint64_t earliest,
+                           std::function<uint64_t()> earliest_high) {
+  auto result = std::make_shared<BuildResult>();
+  result->bank = 1 - active_bank;
+  result->weight = build_weight;
+  std::vector<SynthCarrier> carriers;
+  for (int k = 0; k < config.carriers; ++k) {
+    const CarrierEntry& entry = table[k];
+    const int slot = entry.slot % config.slots;
+    result->energy.push_back(regs.slot_energy[slot]);
+    if (!entry.enable) continue;
+    carriers.push_back(SynthCarrier{entry.offset, build_weight[k], proto[slot].data()});
+  }
+  result->table = std::move(table);
+  synthesize(carriers, result->pulse);
+  result->ideal = synthesize_ideal(carriers);
+
+  pass_wanted = true;
+  pass_commit = commit;
+  pass_origin = origin;
+  pass_earliest = earliest;
+  pass_earliest_high = std::move(earliest_high);
+  pass_free_known = false;
+  pass_event = false;
+  pass_result = result;
+}
+
+// A build is abandoned, complete or not, and a pass that has not begun
+// writes no record
+void ModelState::abandon_build(uint64_t cycle) {
+  if (!pass_wanted) return;
+  BuildRecord record{};
+  record.bank = pass_result->bank;
+  record.abandoned = true;
+  record.commit = pass_commit;
+  record.start_cycle = pass_origin;
+  record.complete_cycle = 0;
+  record.table = pass_result->table;
+  record.weight = pass_result->weight;
+  record.energy = pass_result->energy;
+  record.pulse = pass_result->pulse;
+  record.center = pass_result->pulse.taps[0][127];
+  build_log.push_back(record);
+  drop_events(kPassReady, cycle);
+  drop_pass_starts(cycle);
+  pass_wanted = false;
+  pass_commit = false;
+  pass_event = false;
+  pass_free_known = false;
+  pass_result.reset();
+}
+
+void ModelState::drop_pass_starts(uint64_t cycle) {
+  std::vector<PassStart> kept;
+  for (PassStart start : pass_starts) {
+    if (start.result == pass_result && start.low >= cycle) continue;
+    if (start.result == pass_result && start.high >= cycle) start.maybe = true;
+    kept.push_back(start);
+  }
+  pass_starts.swap(kept);
+}
+
+// STATUS.BUILDING in a cycle, from the request or from the cycle after the
+// update start until the pulse is complete
+bool ModelState::building_at(uint64_t cycle) const {
+  if (!pass_wanted) return false;
+  const uint64_t from = pass_commit ? pass_origin : pass_origin + 1;
+  return cycle >= from;
 }
 
 // Returns false while the free step is not yet known; step -1 means free
@@ -452,18 +596,19 @@ uint64_t ModelState::pass_ready_low() const {
     if (free == kNever) return kNever;
     start = std::max(start, free + 1);
   }
-  return start + 510ull * count_enabled(committed_table) + kPassTail;
+  return start + 510ull * count_enabled(pass_result->table) + kPassTail;
 }
 
 uint64_t ModelState::pass_ready_high() const {
   if (!pass_wanted || !pass_free_known) return kNever;
-  uint64_t start = pass_earliest;
+  uint64_t start = pass_earliest_high ? pass_earliest_high() : pass_earliest;
+  if (start == kNever) return kNever;
   if (pass_free_step >= 0) {
     const uint64_t free = step_high(pass_free_step + kStepSlack);
     if (free == kNever) return kNever;
     start = std::max(start, free + 1);
   }
-  return start + 510ull * count_enabled(committed_table) + kPassTail;
+  return start + 510ull * count_enabled(pass_result->table) + kPassTail;
 }
 
 void ModelState::time_pass() {
@@ -486,10 +631,16 @@ void ModelState::time_pass() {
     const uint64_t value = pass_ready_high();
     return value == kNever ? kNever : value + 1;
   });
+
+  // The pass writes the record of its bank in its first cycle
+  if (pass_starts.size() > 8) pass_starts.erase(pass_starts.begin());
+  const uint64_t length = 510ull * count_enabled(pass_result->table) + kPassTail - 1;
+  pass_starts.push_back(PassStart{pass_result->bank, low - length,
+                                  high == kNever ? kNever : high - length, pass_result, false});
 }
 
 void ModelState::settle(uint64_t cycle) {
-  if (normalizing && normalize_done <= cycle) finish_normalize();
+  advance_control(cycle);
   time_pass();
 }
 
@@ -498,14 +649,21 @@ void ModelState::settle(uint64_t cycle) {
 // =============================================================================
 
 // The window start is the cycle in which the first beat enters the pipeline.
-// The model takes the cycle after its acceptance and checks, once beat k + 2
-// is accepted, that no decision changes within the possible stall.
+// The model takes the cycle after its acceptance and checks, once the step of
+// the beat is bounded, that no decision changes within the possible stall.
 void ModelState::window_start(int64_t beat, uint64_t cycle) {
   settle(cycle);
   resolve_events();
 
   if (current_start >= 0 && beat - current_start < kWindowMin) {
-    add_event(cycle + 2, cycle + 3, [](Registers& view) { view.flags |= kShortWindow; });
+    // Reading: the event is the acceptance or the pipeline entry of the marker
+    flag_event(cycle, step_high(beat), kShortWindow);
+    if (events.back().high == kNever) {
+      events.back().resolve = [this, beat]() {
+        const uint64_t bound = step_high(beat);
+        return bound == kNever ? kNever : bound + kFlagLate;
+      };
+    }
     return;
   }
 
@@ -513,21 +671,37 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
   const Context previous = windows.back().context;
   Context next = previous;
   bool take_commit = false;
+  bool take_pulse = false;
   bool overrun = false;
   uint64_t ready = 0;
   PendingStart check{beat, start, kNever, kNever};
 
-  if (commit_pending && !any_enabled(committed_table)) {
-    if (start < commit_cycle + 2) {
-      hazard(cycle, "window start next to a commit of an empty table");
+  // Updates that have not started are dropped
+  for (Update& update : updates) {
+    if (update.finished) continue;
+    if (!update.started) {
+      if (update_candidate(update) <= start) hazard(cycle, "update start meets a window start");
+      update.finished = true;
+      update_log[update.log_index].dropped = true;
+      continue;
     }
-    take_commit = start >= commit_cycle + 2;
+    const uint64_t latest = update.start_high();
+    if (update.start < start && (latest == kNever || latest >= start)) {
+      hazard(cycle, "window start near an update start");
+    }
+  }
+
+  const bool commit_seen = commit_pending && start >= commit_cycle + 2;
+  if (commit_seen && !any_enabled(committed_table)) {
+    take_commit = true;
     next.controls = committed_controls;
     next.table = committed_table;
     next.bank_valid = false;
     next.build.reset();
-    if (!take_commit) next = previous;
-  } else if (commit_pending && pass_wanted) {
+  } else if (commit_seen && !(pass_wanted && pass_commit)) {
+    // The request of the commit comes in this cycle, and BUILDING is set
+    overrun = true;
+  } else if (pass_wanted) {
     const uint64_t low = pass_ready_low();
     const uint64_t high = pass_ready_high();
     check.ready_low = low;
@@ -536,30 +710,40 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
       hazard(cycle, "window start near the completion of a pulse build");
     }
     if (high != kNever && start >= high) {
-      take_commit = true;
+      take_commit = pass_commit;
+      take_pulse = !pass_commit;
       ready = high;
-      next.controls = committed_controls;
-      next.table = committed_table;
+      if (pass_commit) {
+        next.controls = committed_controls;
+        next.table = committed_table;
+      }
       next.bank_valid = true;
       next.bank = 1 - active_bank;
       next.build = pass_result;
-    } else if (start >= commit_cycle + 2) {
-      // STATUS.BUILDING is set, so the pass starts over once the bank is free
+    } else if (building_at(start)) {
+      // The pass starts over once its weights are ready and the bank is free
       overrun = true;
-      pass_earliest = std::max(normalize_done, start + 1);
+      drop_pass_starts(start + 1);
+      pass_earliest = std::max(pass_earliest, start + 1);
+      const std::function<uint64_t()> earlier = pass_earliest_high;
+      pass_earliest_high = [earlier, start]() {
+        const uint64_t value = earlier ? earlier() : start + 1;
+        return value == kNever ? kNever : std::max(value, start + 1);
+      };
       pass_event = false;
       drop_events(kPassReady, cycle);
     }
   }
   pending_starts.push_back(check);
 
-  if (take_commit) {
+  if (take_commit || take_pulse) {
+    if (take_commit) taken_start = start;
     if (next.bank_valid) {
       BuildRecord record{};
       record.bank = next.bank;
       record.abandoned = false;
-      record.commit = true;
-      record.start_cycle = ready - 510ull * count_enabled(committed_table) - kPassTail + 1;
+      record.commit = pass_commit;
+      record.start_cycle = ready - 510ull * count_enabled(pass_result->table) - kPassTail + 1;
       record.complete_cycle = ready;
       record.table = pass_result->table;
       record.weight = pass_result->weight;
@@ -568,12 +752,13 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
       record.center = pass_result->pulse.taps[0][127];
       build_log.push_back(record);
       active_bank = next.bank;
+      pass_wanted = false;
+      pass_commit = false;
+      pass_free_known = false;
+      pass_event = false;
+      pass_result.reset();
     }
-    commit_pending = false;
-    pass_wanted = false;
-    pass_free_known = false;
-    pass_event = false;
-    pass_result.reset();
+    if (take_commit) commit_pending = false;
   }
 
   Window window;
@@ -594,6 +779,7 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
   window.record.csq_sum = 0;
   window.record.published = false;
   window.context = next;
+  window.start = start;
   windows.back().end_beat = beat;
   windows.push_back(window);
   window_first.push_back(beat);
@@ -603,17 +789,22 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
   const std::vector<CarrierEntry> table = next.table;
   const bool bank_valid = next.bank_valid;
   const int bank = active_bank;
-  add_event(cycle + 2, cycle + 2,
-            [take_commit, overrun, controls, table, bank_valid, bank](Registers& view) {
+  const bool taken = take_commit || take_pulse;
+  const uint64_t shown_high = step_high(beat);
+  add_event(start + kStartShows, shown_high == kNever ? kNever : shown_high + kStartShows,
+            [take_commit, taken, overrun, controls, table, bank_valid, bank](Registers& view) {
               if (take_commit) {
                 view.commit = false;
                 view.active_controls = controls;
                 view.active_table = table;
-                view.pulse_ready = false;
               }
+              if (taken) view.pulse_ready = false;
               if (overrun) view.flags |= kOverrun;
               view.bank_valid = bank_valid;
               view.active_bank = bank;
+            }, kPlain, [this, beat]() {
+              const uint64_t bound = step_high(beat);
+              return bound == kNever ? kNever : bound + kStartShows;
             });
 }
 
@@ -646,6 +837,26 @@ void ModelState::check_starts(uint64_t cycle) {
 // =============================================================================
 // Register file
 // =============================================================================
+
+// Whether a running placement or update would end differently with the
+// FAIR_ values of the view
+bool ModelState::loop_depends(const Registers& view, uint64_t cycle) const {
+  const LogLimits changed{static_cast<int16_t>(view.fair_floor),
+                          static_cast<int16_t>(view.fair_ceiling)};
+  const PlacementInputs& placement = placement_inputs;
+  if (placement.until >= cycle && !placement.result.empty()) {
+    const Placement again = place(placement.log_weight, placement.before, placement.after,
+                                  placement.power, changed);
+    if (again.log_weight != placement.result) return true;
+  }
+  for (const Update& update : updates) {
+    if (!update.started || update.finished || !update.moved) continue;
+    const std::vector<int16_t> again = control(update.log_weight_before, update.result.rho,
+                                               update.in_use, view.fair_step, changed);
+    if (again != update.log_weight) return true;
+  }
+  return false;
+}
 
 bool ModelState::slot_in_use(const Registers& view, int slot) const {
   for (int k = 0; k < config.carriers; ++k) {
@@ -709,6 +920,7 @@ uint32_t ModelState::read_register(const Registers& view, uint32_t addr, bool& e
     case 0x054: {
       const uint32_t slot = (view.proto_addr >> 8) & 0xF;
       const uint32_t word = view.proto_addr & 0x7F;
+      // Reading: a read refused for its slot returns zero
       if (slot >= slots) {
         error = true;
         return 0;
@@ -763,7 +975,7 @@ uint32_t ModelState::read_register(const Registers& view, uint32_t addr, bool& e
       case 0x0:
         return view.car_power[k];
       case 0x4:
-        return 0;  // no per-window update in this release
+        return view.car_evm[k] & 0xFFFF;
       case 0x8:
         return view.car_weight[k];
       case 0xC:
@@ -825,7 +1037,8 @@ bool ModelState::write_register(Registers& view, uint32_t addr, uint32_t data,
         view.residual_total = 0;
         view.window_count = 0;
       }
-      if (data & 1) {
+      // A write of 1 while a commit is pending has no effect
+      if ((data & 1) && !view.commit) {
         view.commit = true;
         if (actions) start_commit(cycle);
       }
@@ -850,14 +1063,24 @@ bool ModelState::write_register(Registers& view, uint32_t addr, uint32_t data,
       return false;
     }
     case 0x040:
-      view.fair_step = static_cast<uint16_t>(data & 0xFFFF);
-      return false;
     case 0x044:
-      view.fair_floor = static_cast<uint16_t>(data & 0xFFFF);
+    case 0x048: {
+      const uint16_t value = static_cast<uint16_t>(data & 0xFFFF);
+      Registers next = view;
+      if (addr == 0x040) next.fair_step = value;
+      if (addr == 0x044) next.fair_floor = value;
+      if (addr == 0x048) next.fair_ceiling = value;
+
+      // Reading: the loop samples these when an update or a commit request
+      // starts, so a write that changes the result of a running one is open
+      if (actions && loop_depends(next, cycle)) {
+        hazard(cycle, "weight loop register written while the loop uses it");
+      }
+      view.fair_step = next.fair_step;
+      view.fair_floor = next.fair_floor;
+      view.fair_ceiling = next.fair_ceiling;
       return false;
-    case 0x048:
-      view.fair_ceiling = static_cast<uint16_t>(data & 0xFFFF);
-      return false;
+    }
     case 0x050:
       view.proto_addr = data & 0xF7F;
       return false;
@@ -865,7 +1088,7 @@ bool ModelState::write_register(Registers& view, uint32_t addr, uint32_t data,
       const uint32_t slot = (view.proto_addr >> 8) & 0xF;
       const uint32_t word = view.proto_addr & 0x7F;
       if (slot >= slots || slot_in_use(view, static_cast<int>(slot))) {
-        view.flags |= kProtoRefused;
+        if (actions) flag_event(cycle, cycle, kProtoRefused);
         return true;
       }
       if (actions) {
@@ -901,7 +1124,7 @@ bool ModelState::write_register(Registers& view, uint32_t addr, uint32_t data,
   if (addr >= 0x300 && addr < 0x300 + 4 * slots) {
     const int slot = static_cast<int>((addr - 0x300) >> 2);
     if (slot_in_use(view, slot)) {
-      view.flags |= kProtoRefused;
+      if (actions) flag_event(cycle, cycle, kProtoRefused);
       return true;
     }
     view.slot_energy[slot] = data & 0xFFFFFF;
@@ -955,23 +1178,59 @@ void Model::reset(uint64_t cycle) {
   state.build_log.clear();
 }
 
+// A write acts on the register file as it holds in the access cycle a, in the
+// same cycle as the changes that a read sees from a + 2
 bool Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t cycle) {
   ModelState& state = *state_;
   state.tick(cycle);
   state.settle(cycle);
-  state.settle_registers(cycle);
+  state.settle_registers(cycle + 1);
 
-  const bool open = !state.events.empty();
+  // Reading: the window start that took the commit has not yet cleared
+  // CTRL.COMMIT, so whether the commit counts as pending is open
+  const bool shadow = addr == 0x020 || addr == 0x024 || addr == 0x028 ||
+                      (addr >= 0x100 && addr < 0x100 + 16u * state.config.carriers);
+  if (state.regs.commit && !state.commit_pending && cycle > state.taken_start &&
+      (shadow || (addr == 0x010 && (data & 1)))) {
+    state.hazard(cycle, "commit or shadow write as a window start takes the commit");
+  }
+
+  const Registers before = state.regs;
+  const size_t known_events = state.events.size();
   const bool error = state.write_register(state.regs, addr, data, strb, cycle, true);
-  if (!open) return error;
+
+  // A statistics clear wins over the totals of a publication in its cycle
+  if (!error && addr == 0x010 && (data & 2)) {
+    for (RegisterEvent& event : state.events) {
+      if (event.tag != kPublication || event.low > cycle + 2 || event.high < cycle + 2) continue;
+      if (event.low != event.high) {
+        state.hazard(cycle, "statistics clear races a publication");
+      } else {
+        *event.totals_cleared = true;
+      }
+    }
+  }
 
   // An unsettled register change must not alter the outcome of the write
-  Registers ahead = state.speculative(cycle);
-  const bool ahead_error = state.write_register(ahead, addr, data, strb, cycle, false);
-  Registers after = state.regs;
-  for (const RegisterEvent& event : state.events) {
-    if (event.low <= cycle) event.apply(after);
+  bool open = false;
+  for (size_t index = 0; index < known_events; ++index) {
+    open = open || state.events[index].low <= cycle + 1;
   }
+  if (!open) return error;
+  std::vector<size_t> racing;
+  for (size_t index = 0; index < known_events; ++index) {
+    if (state.events[index].low <= cycle + 1) racing.push_back(index);
+  }
+  std::stable_sort(racing.begin(), racing.end(), [&state](size_t left, size_t right) {
+    return state.events[left].low < state.events[right].low;
+  });
+  Registers ahead = before;
+  Registers after = state.regs;
+  for (size_t index : racing) {
+    state.events[index].apply(ahead);
+    state.events[index].apply(after);
+  }
+  const bool ahead_error = state.write_register(ahead, addr, data, strb, cycle, false);
   bool differs = ahead_error != error;
   bool unused_error = false;
   uint32_t unused_known = 0;
@@ -1011,7 +1270,7 @@ ReadResult Model::apb_read(uint32_t addr, uint64_t cycle) {
   if (addr == 0x054) {
     const uint32_t slot = (state.regs.proto_addr >> 8) & 0xF;
     if (result.error) {
-      state.regs.flags |= kProtoRefused;
+      state.flag_event(cycle, cycle, kProtoRefused);
     } else {
       const uint32_t word = state.regs.proto_addr & 0x7F;
       state.regs.proto_addr = (slot << 8) | ((word + 1) & 0x7F);
@@ -1021,16 +1280,10 @@ ReadResult Model::apb_read(uint32_t addr, uint64_t cycle) {
 }
 
 void Model::power_beat(int tid, uint32_t power, bool last, uint64_t cycle) {
-  (void)last;
   ModelState& state = *state_;
   state.tick(cycle);
-  if (tid >= 0 && tid < state.config.carriers) {
-    state.add_event(cycle + 2, cycle + 2,
-                    [tid, power](Registers& view) { view.car_power[tid] = power; });
-  } else {
-    state.add_event(cycle + 2, cycle + 3,
-                    [](Registers& view) { view.flags |= kSidebandIndex; });
-  }
+  state.settle(cycle);
+  state.power_beat(tid, power, last, cycle);
 }
 
 void Model::output_taken(uint64_t cycle) {

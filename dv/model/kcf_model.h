@@ -137,15 +137,26 @@ struct WindowRecord {
   bool published;
 };
 
-// One weight update of the carrier-weight loop
+// One weight update of the carrier-weight loop, or the placement of a commit
 struct UpdateRecord {
   uint64_t measured_window;  // window whose S and report were used
   bool commit;               // normalization for a commit, not a measurement
   bool held;                 // weights held (missing report or S zero)
   uint32_t flags;            // FLAGS bits this update set
-  std::vector<int16_t> evm;     // Q8.8 per carrier
+  std::vector<int16_t> evm;     // Q8.8 per carrier, CAR_EVM after the update
   std::vector<int16_t> logw;    // Q5.11 per carrier
   std::vector<uint32_t> weight; // Q1.17 per carrier
+  uint64_t decide_cycle = 0;    // d of a window update
+  uint64_t start_cycle = 0;     // u, or the commit request
+  bool started = false;
+  bool moved = false;           // log weights moved and a pass follows
+  bool dropped = false;         // not started before the next window start
+  bool abandoned = false;       // a commit request came before it finished
+  uint64_t csq_sum = 0;         // S
+  uint64_t length = 0;          // L in beats
+  std::vector<uint32_t> power;  // report used
+  std::vector<bool> measured;
+  std::vector<int64_t> rho;     // LSB 2^-16, measured carriers only
 };
 
 // One pulse build into a bank
@@ -244,3 +255,13 @@ class Model {
 //    (an entry shows to reads from the cycle after it), window starts count
 //    from the cycle the first beat enters the pipeline, and the default
 //    timing margin is zero.
+// 5  Register timing of the current specification: a window start shows to
+//    reads from setup cycle t + 2, a publication from setup cycle s + 2 and
+//    any other flag or status change between setup cycles e + 1 and e + 3. A
+//    write acts on the register file of its access cycle, and a write of 1 to
+//    CTRL.COMMIT while a commit is pending has no effect. The step bounds use
+//    the output transfers.
+// 6  Carrier weight loop: power reports, window measurement, estimates, the
+//    controller, the placement of a commit with the new C_N and the pass that
+//    follows every update that moves the weights. UpdateRecord gains fields
+//    at its end, and prototype_energy() takes the in-band fraction.

@@ -36,6 +36,9 @@ struct Latencies {
   int iteration;
   int hold;
   int normalize;  // C_N in cycles
+  int estimate;   // C_E
+  int update;     // C_U
+  int measure;    // D_S in pipeline steps
 
   explicit Latencies(const Config& config);
 };
@@ -72,6 +75,49 @@ struct Window {
   Context context;
   int64_t end_beat = -1;        // first beat of the next window, -1 while open
   int64_t last_hold_step = -1;  // latest reservation end in pipeline steps
+  uint64_t start = 0;           // window start as assumed, the reset for window 0
+
+  // Weight loop
+  bool has_report = false;
+  uint64_t report_decided = 0;  // cycle after the last beat of its report
+  std::vector<uint32_t> report_power;
+  bool decided = false;
+};
+
+// A complete power report
+struct Report {
+  uint64_t last;  // cycle of the transfer of its last beat
+  std::vector<uint32_t> power;
+};
+
+// A pass that has started into a bank, with the record it wrote
+struct PassStart {
+  int bank;
+  uint64_t low;
+  uint64_t high;
+  std::shared_ptr<const BuildResult> result;
+  bool maybe;  // abandoned near its start, so it may not have begun
+};
+
+// The weight update of one measured window
+struct Update {
+  size_t window = 0;
+  size_t log_index = 0;
+  uint64_t decide = 0;                     // d as assumed
+  std::function<uint64_t()> decide_high;   // latest d, kNever while open
+  bool started = false;
+  bool finished = false;
+  uint64_t start = 0;                      // u as assumed
+  bool moved = false;
+  bool estimates_shown = false;
+  bool weights_shown = false;
+  EstimateInput input;
+  Estimate result;
+  std::vector<bool> in_use;
+  std::vector<int16_t> log_weight_before;
+  std::vector<int16_t> log_weight;
+  std::vector<uint32_t> weight;
+  uint64_t start_high() const;
 };
 
 // A window start decided for the cycle after the acceptance of its first beat
@@ -98,6 +144,7 @@ struct Registers {
   uint16_t fair_ceiling = 0x2000;
   uint32_t proto_addr = 0;
   uint32_t pulse_center = 0;
+  std::vector<uint32_t> car_evm;
   uint32_t window_count = 0;
   std::vector<uint32_t> slot_energy;
   std::vector<uint32_t> car_power;
@@ -120,13 +167,20 @@ struct RegisterEvent {
   std::function<void(Registers&)> apply;
   int tag;
   std::function<uint64_t()> resolve;  // refreshes high while it is kNever
+  std::shared_ptr<bool> totals_cleared;  // publications only
 };
 
 enum EventTag : int {
   kPlain = 0,
   kPassReady = 1,
   kNormalized = 2,
+  kPublication = 3,
+  kUpdateBuilding = 4,
 };
+
+// Register changes of update i, so an abandoned update can withdraw them
+inline int estimate_tag(size_t update) { return 16 + 2 * static_cast<int>(update); }
+inline int weight_tag(size_t update) { return 17 + 2 * static_cast<int>(update); }
 
 // =============================================================================
 // One cancellation iteration of the sample path
@@ -202,6 +256,8 @@ class ModelState {
   uint64_t now = 0;
   std::vector<uint64_t> accept;
   std::vector<uint64_t> taken;  // m_axis transfers, when the harness gives them
+  mutable std::vector<uint64_t> step_earliest;  // bounds on the step of each beat
+  mutable std::vector<uint64_t> step_latest;
   std::vector<uint8_t> markers;
 
   // Registers and their pending changes
@@ -214,20 +270,49 @@ class ModelState {
 
   // Build engine
   bool commit_pending = false;
+  std::deque<uint64_t> requests;  // commit requests not yet processed
   Controls committed_controls;
   std::vector<CarrierEntry> committed_table;
   uint64_t commit_cycle = 0;
+  uint64_t taken_start = 0;     // window start that last took a commit
   bool normalizing = false;
   uint64_t normalize_done = 0;  // cycle the weights enter the register file
   std::vector<int16_t> pending_log_weight;
   std::vector<uint32_t> pending_weight;
-  bool pass_wanted = false;     // a pending commit needs a pass
+  bool pass_wanted = false;     // a build is running or its pulse waits
+  bool pass_commit = false;     // the build is for a pending commit
+  uint64_t pass_origin = 0;     // request or update start of the build
   uint64_t pass_earliest = 0;   // first cycle that may precede the pass
+  std::function<uint64_t()> pass_earliest_high;  // kNever while open
   bool pass_free_known = false; // the target bank's free step is known
   int64_t pass_free_step = -1;  // step after which the target bank is free
   bool pass_event = false;      // ready event queued
   std::shared_ptr<BuildResult> pass_result;
   int active_bank = 0;
+
+  // Weight loop
+  std::vector<uint32_t> power_now;
+  std::deque<Report> reports;
+  bool report_open = false;
+  std::vector<uint32_t> report_taken;  // powers of the latest report of a window
+  uint64_t report_taken_cycle = 0;
+  std::vector<Update> updates;
+  size_t next_update = 0;              // first update not finished
+  size_t next_decide = 0;              // first window not decided
+  uint64_t engine_free = 0;            // first cycle no commit or update runs
+  std::vector<PassStart> pass_starts;
+  std::vector<uint32_t> evm_now;       // CAR_EVM as last written
+
+  // Inputs of the last commit placement, kept to judge a FAIR_ write
+  struct PlacementInputs {
+    std::vector<int16_t> log_weight;
+    PlacementTable before;
+    PlacementTable after;
+    std::vector<uint32_t> power;
+    std::vector<int16_t> result;
+    uint64_t until = 0;
+  } placement_inputs;
+  int64_t lambda = 0;
 
   // Cycles around which a window start decides differently
   std::vector<std::pair<uint64_t, uint64_t>> boundaries;
@@ -255,6 +340,7 @@ class ModelState {
   void hazard(uint64_t cycle, const std::string& what);
   void add_event(uint64_t low, uint64_t high, std::function<void(Registers&)> apply,
                  int tag = kPlain, std::function<uint64_t()> resolve = nullptr);
+  void flag_event(uint64_t event, uint64_t last_event, uint32_t bits);
   void drop_events(int tag, uint64_t cycle);
   void resolve_events();
   void settle_registers(uint64_t cycle);
@@ -264,6 +350,31 @@ class ModelState {
   void settle(uint64_t cycle);
   void start_commit(uint64_t cycle);
   void finish_normalize();
+  void advance_control(uint64_t limit);
+  void process_request(uint64_t cycle);
+  void abandon_build(uint64_t cycle);
+  void set_build(std::vector<CarrierEntry> table, std::vector<uint32_t> build_weight,
+                 bool commit, uint64_t origin, uint64_t earliest,
+                 std::function<uint64_t()> earliest_high);
+  bool building_at(uint64_t cycle) const;
+  void drop_pass_starts(uint64_t cycle);
+  LogLimits limits() const;
+  std::vector<int16_t> current_evm() const;
+
+  // Weight loop
+  void power_beat(int tid, uint32_t power, bool last, uint64_t cycle);
+  void decide_report(uint64_t cycle);
+  uint64_t measure_low(size_t index) const;
+  uint64_t measure_high(size_t index) const;
+  uint64_t decision_time(size_t index) const;
+  void decide_window(size_t index, uint64_t decide);
+  uint64_t update_candidate(const Update& update) const;
+  void start_update(Update& update, uint64_t cycle);
+  void show_estimates(Update& update);
+  void show_weights(Update& update);
+  void abandon_update(Update& update, uint64_t cycle);
+  bool measured(const Window& window) const;
+  std::shared_ptr<const BuildResult> bank_record(size_t index);
   bool bank_free_step(int bank, int64_t& step);
   uint64_t pass_ready_low() const;
   uint64_t pass_ready_high() const;
@@ -277,6 +388,7 @@ class ModelState {
   bool write_register(Registers& view, uint32_t addr, uint32_t data,
                       uint32_t strb, uint64_t cycle, bool actions);
   bool slot_in_use(const Registers& view, int slot) const;
+  bool loop_depends(const Registers& view, uint64_t cycle) const;
 
   // Sample path
   size_t window_at(size_t& cursor, int64_t beat) const;

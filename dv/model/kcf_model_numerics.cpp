@@ -305,13 +305,203 @@ std::vector<uint32_t> normalize(const std::vector<int16_t>& log_weight,
   return weight;
 }
 
-uint32_t prototype_energy(const uint32_t* words) {
-  double sum = 1.0;
-  for (int offset = 1; offset <= 255; ++offset) {
-    const double p = prototype_coefficient(words, offset) / 32768.0;
-    sum += 2.0 * p * p;
+uint32_t prototype_energy(const uint32_t* words, double beta) {
+  std::vector<double> p(511);
+  for (int u = -255; u <= 255; ++u) {
+    const int magnitude = u < 0 ? -u : u;
+    p[u + 255] = (magnitude == 0) ? 1.0 : prototype_coefficient(words, magnitude) / 32768.0;
+  }
+  double sum = 0.0;
+  if (beta >= 1.0) {
+    for (double value : p) sum += value * value;
+  } else {
+    const double pi = std::acos(-1.0);
+    std::vector<double> kernel(1021);
+    for (int lag = -510; lag <= 510; ++lag) {
+      const double x = pi * beta * lag;
+      kernel[lag + 510] = (lag == 0) ? beta : beta * std::sin(x) / x;
+    }
+    for (int u = 0; u < 511; ++u) {
+      if (p[u] == 0.0) continue;
+      double inner = 0.0;
+      for (int v = 0; v < 511; ++v) inner += p[v] * kernel[u - v + 510];
+      sum += p[u] * inner;
+    }
   }
   return static_cast<uint32_t>(round_half_up(std::ldexp(sum, 15)));
+}
+
+// =============================================================================
+// Weight loop
+// =============================================================================
+
+int64_t log2_fixed(uint64_t value) {
+  if (value == 0) return 0;
+  const int top = bit_length(value) - 1;
+  uint64_t mantissa = (top < 17) ? (value << (17 - top)) : (value >> (top - 17));
+  int64_t fraction = 0;
+  for (int j = 1; j <= 16; ++j) {
+    const uint64_t square = mantissa * mantissa;
+    if (square >= (uint64_t{1} << 35)) {
+      fraction |= int64_t{1} << (16 - j);
+      mantissa = square >> 18;
+    } else {
+      mantissa = square >> 17;
+    }
+  }
+  return (int64_t{top} << 16) + fraction;
+}
+
+int64_t divide(int64_t value, int64_t count) { return count == 0 ? 0 : value / count; }
+
+int64_t LogLimits::clamp(int64_t value) const { return std::min(std::max(value, floor), ceiling); }
+
+Estimate estimate(const EstimateInput& input) {
+  const size_t count = input.enable.size();
+  Estimate result;
+  result.measured.assign(count, false);
+  result.v.assign(count, 0);
+  result.rho.assign(count, 0);
+  result.evm.assign(count, 0);
+  const int64_t common = log2_fixed(input.csq_sum) - log2_fixed(input.length) -
+                         (int64_t{40 + input.lambda} << 16);
+  for (size_t k = 0; k < count; ++k) {
+    if (!input.enable[k] || input.weight[k] == 0 || input.energy[k] == 0 ||
+        input.power[k] == 0) {
+      continue;
+    }
+    const int64_t v = common + 2 * log2_fixed(input.weight[k]) + log2_fixed(input.energy[k]) -
+                      log2_fixed(input.power[k]);
+    result.measured[k] = true;
+    result.v[k] = v;
+    result.rho[k] = v - 2 * log2_fixed(input.budget[k]) + (int64_t{32} << 16);
+    result.evm[k] = saturate16((v + 128) >> 8);
+  }
+  return result;
+}
+
+std::vector<int16_t> control(const std::vector<int16_t>& log_weight,
+                             const std::vector<int64_t>& rho,
+                             const std::vector<bool>& in_use, uint16_t step,
+                             const LogLimits& limits) {
+  const size_t count = log_weight.size();
+  std::vector<int16_t> next = log_weight;
+  int64_t users = 0;
+  int64_t high = 0;
+  int64_t low = 0;
+  for (size_t k = 0; k < count; ++k) {
+    if (!in_use[k]) continue;
+    high = (users == 0) ? rho[k] : std::max(high, rho[k]);
+    low = (users == 0) ? rho[k] : std::min(low, rho[k]);
+    ++users;
+  }
+  if (users < 2) return next;
+
+  // Moves about the midpoint, with their mean removed
+  const int64_t middle = (high + low) >> 1;
+  std::vector<int64_t> move(count, 0);
+  int64_t move_sum = 0;
+  for (size_t k = 0; k < count; ++k) {
+    if (!in_use[k]) continue;
+    const int64_t error =
+        std::min<int64_t>(131071, std::max<int64_t>(-131072, (rho[k] - middle) >> 5));
+    move[k] = -((int64_t{step} * error + (int64_t{1} << 15)) >> 16);
+    move_sum += move[k];
+  }
+  const int64_t mean_move = divide(move_sum, users);
+
+  // Trial weights, then the recentring shift
+  std::vector<int64_t> trial(count, 0);
+  int64_t old_sum = 0;
+  int64_t trial_sum = 0;
+  for (size_t k = 0; k < count; ++k) {
+    if (!in_use[k]) continue;
+    trial[k] = limits.clamp(int64_t{log_weight[k]} + move[k] - mean_move);
+    old_sum += log_weight[k];
+    trial_sum += trial[k];
+  }
+  const int64_t shift = divide(old_sum - trial_sum, users);
+  for (size_t k = 0; k < count; ++k) {
+    if (in_use[k]) next[k] = static_cast<int16_t>(limits.clamp(trial[k] + shift));
+  }
+  return next;
+}
+
+Placement place(const std::vector<int16_t>& log_weight, const PlacementTable& in_force,
+                const PlacementTable& committed, const std::vector<uint32_t>& power,
+                const LogLimits& limits) {
+  const size_t count = log_weight.size();
+  auto target = [&power](const PlacementTable& table, size_t k) {
+    return 2 * log2_fixed(table.budget[k]) + log2_fixed(power[k]) - log2_fixed(table.energy[k]);
+  };
+
+  // Carriers in use for the seed
+  int64_t users = 0;
+  int64_t seed_sum = 0;
+  int64_t active = 0;
+  int64_t active_sum = 0;
+  for (size_t k = 0; k < count; ++k) {
+    if (!in_force.enable[k]) continue;
+    ++active;
+    active_sum += log_weight[k];
+    if (in_force.budget[k] == 0 || in_force.energy[k] == 0 || power[k] == 0) continue;
+    ++users;
+    seed_sum += 64 * int64_t{log_weight[k]} - target(in_force, k);
+  }
+  const int64_t seed = divide(seed_sum, users);
+
+  // Retained and seeded carriers
+  Placement result;
+  result.log_weight = log_weight;
+  result.placed.assign(count, false);
+  std::vector<int64_t> position(count, 0);
+  int64_t placed = 0;
+  int64_t position_sum = 0;
+  for (size_t k = 0; k < count; ++k) {
+    if (!committed.enable[k]) continue;
+    if (in_force.enable[k]) {
+      const bool complete = in_force.budget[k] != 0 && in_force.energy[k] != 0 &&
+                            committed.budget[k] != 0 && committed.energy[k] != 0;
+      position[k] = 64 * int64_t{log_weight[k]};
+      if (complete) position[k] += target(committed, k) - target(in_force, k);
+    } else {
+      if (users < 1 || committed.budget[k] == 0 || committed.energy[k] == 0 || power[k] == 0) {
+        continue;
+      }
+      position[k] = seed + target(committed, k);
+    }
+    result.placed[k] = true;
+    ++placed;
+    position_sum += position[k];
+  }
+
+  // Shift that keeps the mean log weight of the table in force
+  int64_t shift = 0;
+  if (active >= 1 && placed >= 1) {
+    shift = divide(64 * active_sum, active) - divide(position_sum, placed);
+  }
+  for (size_t k = 0; k < count; ++k) {
+    if (!result.placed[k]) continue;
+    result.log_weight[k] = static_cast<int16_t>(limits.clamp((position[k] + shift + 32) >> 6));
+  }
+  return result;
+}
+
+std::vector<uint32_t> normalize_placed(std::vector<int16_t>& log_weight,
+                                       const std::vector<bool>& in_use,
+                                       const std::vector<bool>& placed) {
+  int64_t placed_sum = 0;
+  int64_t placed_count = 0;
+  for (size_t k = 0; k < log_weight.size(); ++k) {
+    if (!placed[k]) continue;
+    placed_sum += log_weight[k];
+    ++placed_count;
+  }
+  const int64_t mean = divide(placed_sum, placed_count);
+  for (size_t k = 0; k < log_weight.size(); ++k) {
+    if (in_use[k] && !placed[k]) log_weight[k] = static_cast<int16_t>(mean);
+  }
+  return normalize(log_weight, in_use);
 }
 
 }  // namespace kcf

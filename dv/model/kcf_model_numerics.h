@@ -93,7 +93,74 @@ int16_t prototype_coefficient(const uint32_t* words, int offset);
 std::vector<uint32_t> normalize(const std::vector<int16_t>& log_weight,
                                 const std::vector<bool>& in_use);
 
-uint32_t prototype_energy(const uint32_t* words);
+// Energy of one phase of a prototype within the band -beta to beta of half
+// the rate at twice the sample rate, LSB 2^-16; beta = 1 gives the whole energy
+uint32_t prototype_energy(const uint32_t* words, double beta = 1.0);
+
+// =============================================================================
+// Weight loop
+// =============================================================================
+
+// Base-2 logarithm of an unsigned integer of up to 48 bits, LSB 2^-16
+int64_t log2_fixed(uint64_t value);
+
+// Division truncated toward zero, zero for a zero divisor
+int64_t divide(int64_t value, int64_t count);
+
+struct LogLimits {
+  int64_t floor;    // signed Q5.11
+  int64_t ceiling;
+  int64_t clamp(int64_t value) const;
+};
+
+// Per-carrier inputs of a window update, taken from the bank record
+struct EstimateInput {
+  uint64_t csq_sum;  // S, LSB 2^-20
+  uint64_t length;   // L, beats
+  int lambda;        // 1 in the large build, 0 in the small build
+  std::vector<bool> enable;
+  std::vector<uint32_t> weight;
+  std::vector<uint32_t> energy;
+  std::vector<uint16_t> budget;
+  std::vector<uint32_t> power;
+};
+
+struct Estimate {
+  std::vector<bool> measured;
+  std::vector<int64_t> v;    // log2 EVM^2, LSB 2^-16
+  std::vector<int64_t> rho;  // log2 EVM^2 / B^2, LSB 2^-16
+  std::vector<int16_t> evm;  // CAR_EVM, Q8.8
+};
+
+Estimate estimate(const EstimateInput& input);
+
+// Log weight moves of the carriers in use; fewer than two leave them alone
+std::vector<int16_t> control(const std::vector<int16_t>& log_weight,
+                             const std::vector<int64_t>& rho,
+                             const std::vector<bool>& in_use, uint16_t step,
+                             const LogLimits& limits);
+
+// Table values of one side of a commit
+struct PlacementTable {
+  std::vector<bool> enable;
+  std::vector<uint16_t> budget;
+  std::vector<uint32_t> energy;
+};
+
+struct Placement {
+  std::vector<int16_t> log_weight;  // placed carriers changed, others kept
+  std::vector<bool> placed;
+};
+
+Placement place(const std::vector<int16_t>& log_weight, const PlacementTable& in_force,
+                const PlacementTable& committed, const std::vector<uint32_t>& power,
+                const LogLimits& limits);
+
+// Normalization with the carriers in use that are not placed set to the mean
+// of the placed ones first
+std::vector<uint32_t> normalize_placed(std::vector<int16_t>& log_weight,
+                                       const std::vector<bool>& in_use,
+                                       const std::vector<bool>& placed);
 
 }  // namespace kcf
 

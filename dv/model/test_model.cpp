@@ -4,6 +4,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <climits>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -55,6 +56,7 @@ constexpr uint32_t kDpEnable = 0x020;
 constexpr uint32_t kDpThreshold = 0x024;
 constexpr uint32_t kDpGuard = 0x028;
 constexpr uint32_t kActEnable = 0x030;
+constexpr uint32_t kActThreshold = 0x034;
 constexpr uint32_t kActGuard = 0x038;
 constexpr uint32_t kProtoAddr = 0x050;
 constexpr uint32_t kProtoData = 0x054;
@@ -70,6 +72,7 @@ constexpr uint32_t kMergedLast = 0x504;
 constexpr uint32_t kDroppedLast = 0x508;
 constexpr uint32_t kAcceptedTotal = 0x510;
 constexpr uint32_t kResidualLast = 0x580;
+constexpr uint32_t kResidualTotal = 0x584;
 
 // =============================================================================
 // Port driver around the model
@@ -88,6 +91,7 @@ class Driver {
   }
 
   kcf::Model& model() { return model_; }
+  const kcf::Model& model() const { return model_; }
   const kcf::Config& config() const { return config_; }
   uint64_t cycle() const { return cycle_; }
 
@@ -126,12 +130,24 @@ class Driver {
       write(kCarConfig + 16 * k, on ? (1u | (static_cast<uint32_t>(carriers[k].slot) << 8)) : 0);
     }
     write(kCtrl, 1);
-    wait(5000);
+    wait(7000);
   }
+
+  // The sink takes output beat k - N - 2 in the cycle that beat k is accepted
+  void set_sink(bool on) { sink_ = on; }
+
+  // Moves the driver's clock without a model call, so the next access or beat
+  // can land on a chosen cycle
+  void set_cycle(uint64_t cycle) { cycle_ = cycle; }
 
   void beat(const std::vector<kcf::Sample>& samples, bool marker) {
     ++cycle_;
     model_.push_beat(samples.data(), marker, cycle_);
+    const uint64_t pushed = model_.beats_pushed();
+    while (sink_ && taken_ + config_.latency + 3 <= pushed) {
+      model_.output_taken(cycle_);
+      ++taken_;
+    }
     kcf::OutputBeat out;
     while (model_.pop_output(out)) outputs_.push_back(out);
   }
@@ -172,6 +188,8 @@ class Driver {
   kcf::Config config_;
   kcf::Model model_;
   uint64_t cycle_ = 10;
+  bool sink_ = true;
+  uint64_t taken_ = 0;
   std::vector<kcf::OutputBeat> outputs_;
 };
 
@@ -751,7 +769,7 @@ void test_build_timing(const kcf::Config& config) {
   // an entry from the cycle after it
   const uint64_t commit = driver.cycle() + 10;
   model.apb_write(kCtrl, 1, 0xF, commit);
-  const uint64_t normalize = 27 * static_cast<uint64_t>(config.carriers) + 44;
+  const uint64_t normalize = 155 + 136 * static_cast<uint64_t>(config.carriers);
   const uint64_t ready = commit + 12 + normalize + 2 * 510;
   check(model.apb_read(kStatus, commit + 2).data == 0, "BUILDING not yet seen at a + 2");
   check(model.apb_read(kStatus, commit + 3).data == 2, "BUILDING seen at a + 3");
@@ -775,7 +793,7 @@ void test_overrun(const kcf::Config& config) {
   driver.write(kCarOffset, 0x01000000);
   const uint64_t commit = driver.cycle() + 2;
   driver.model().apb_write(kCtrl, 1, 0xF, commit);
-  const uint64_t normalize = 27 * static_cast<uint64_t>(config.carriers) + 44;
+  const uint64_t normalize = 155 + 136 * static_cast<uint64_t>(config.carriers);
   const uint64_t start = commit + 2 + normalize + 300;
   driver.wait(start - 1 - driver.cycle());
   driver.zeros(3, true);
@@ -802,24 +820,21 @@ void test_overrun(const kcf::Config& config) {
 }
 
 // A window start whose first beat may wait in the input slice while its pass
-// completes is flagged, unless an output transfer bounds the wait
+// completes is flagged, unless the output transfers bound the wait
 void test_stall_hazard(const kcf::Config& config) {
   for (bool bounded : {false, true}) {
     Driver driver(config);
+    driver.set_sink(bounded);
     driver.load_prototype(0, lowpass_prototype(0.3));
     driver.commit({{0, 0}}, 0x6000, 8);
     driver.zeros(8192, true);
     driver.write(kCarOffset, 0x02000000);
     const uint64_t commit = driver.cycle() + 2;
     driver.model().apb_write(kCtrl, 1, 0xF, commit);
-    const uint64_t normalize = 27 * static_cast<uint64_t>(config.carriers) + 44;
+    const uint64_t normalize = 155 + 136 * static_cast<uint64_t>(config.carriers);
     const uint64_t ready = commit + 12 + normalize + 510;
     driver.wait(ready - 4 - driver.cycle());
     driver.zeros(1, true);
-    if (bounded) {
-      const uint64_t outputs = driver.model().beats_pushed() - config.latency;
-      for (uint64_t beat = 0; beat < outputs; ++beat) driver.model().output_taken(driver.cycle() + 2);
-    }
     driver.wait(100);
     driver.zeros(4, false);
     const bool flagged = !driver.model().hazards().empty();
@@ -879,6 +894,733 @@ void test_swap_in_flight(const kcf::Config& config) {
 }
 
 // =============================================================================
+// Commit and register timing
+// =============================================================================
+
+// A write of 1 to CTRL.COMMIT while a commit is pending changes nothing
+void test_recommit(const kcf::Config& config) {
+  Driver driver(config);
+  driver.load_prototype(0, lowpass_prototype(0.3));
+  driver.commit({{0, 0}}, 0x4000, 8);
+  driver.zeros(8192, true);
+  driver.write(kDpThreshold, 0x5000);
+  driver.write(kCtrl, 1);
+  driver.wait(5000);
+  check(driver.read(kStatus).data == 0xD, "second pulse complete and waiting");
+  check(!driver.write(kCtrl, 1), "commit write while pending has no error");
+  driver.wait(300);
+  check(driver.read(kStatus).data == 0xD, "the complete pulse is kept");
+  driver.zeros(64, true);
+  driver.wait(10);
+  check(driver.read(kActThreshold).data == 0x5000, "the window takes the committed threshold");
+  check(driver.read(kCtrl).data == 0, "commit cleared");
+  check((driver.read(kFlags).data & 1) == 0, "no overrun");
+  check(driver.read(kStatus).data == 0x1, "bank 0 valid and active");
+  for (const kcf::BuildRecord& build : driver.model().builds()) {
+    check(!build.abandoned, "no build abandoned");
+  }
+  check(driver.model().builds().size() == 2, "two builds taken");
+  check(driver.model().hazards().empty(), "no hazard");
+}
+
+// A commit written in access cycle a is seen by window starts from a + 2 on
+void test_commit_visibility(const kcf::Config& config) {
+  for (int offset = 0; offset < 2; ++offset) {
+    Driver driver(config);
+    driver.load_prototype(0, lowpass_prototype(0.3));
+    driver.commit({{0, 0}}, 0x4000, 8);
+    driver.zeros(8192, true);
+    driver.write(kCarConfig, 0);
+    driver.write(kCtrl, 1);
+
+    // First beat accepted in cycle a + offset enters the pipeline one later
+    const uint64_t commit = driver.cycle();
+    driver.set_cycle(commit + offset - 1);
+    driver.zeros(64, true);
+    driver.wait(10);
+    const std::vector<kcf::WindowRecord>& windows = driver.model().windows();
+    const std::string start = "window start at a + " + std::to_string(offset + 1);
+    check(windows.size() == 3, "three windows");
+    if (windows.size() != 3) return;
+    check(windows[2].committed == (offset == 1), start + " takes the commit only from a + 2");
+    check(windows[2].bank_valid == (offset == 0), start + " bank");
+    check(driver.read(kCtrl).data == (offset == 0 ? 1u : 0u), start + " CTRL.COMMIT");
+    check(driver.model().hazards().empty(), "no hazard");
+  }
+}
+
+// A window start shows to reads from setup cycle t + 2, and other flags
+// between setup cycles e + 1 and e + 3
+void test_register_timing(const kcf::Config& config) {
+  Driver driver(config);
+  kcf::Model& model = driver.model();
+  driver.load_prototype(0, lowpass_prototype(0.3));
+  driver.commit({{0, 0}}, 0x4000, 8);
+  const uint64_t accept = driver.cycle() + 1;
+  driver.zeros(1, true);
+  const uint64_t start = accept + 1;
+  const kcf::ReadResult early = model.apb_read(kStatus, start + 2);
+  const kcf::ReadResult late = model.apb_read(kStatus, start + 3);
+  check(early.exact && early.data == 0x4, "window start not seen with setup cycle t + 1");
+  check(late.exact && late.data == 0x9, "window start seen with setup cycle t + 2");
+  driver.set_cycle(start + 3);
+
+  // Refused prototype write in access cycle a
+  driver.wait(10);
+  model.apb_write(kProtoAddr, 0, 0xF, driver.cycle() + 1);
+  const uint64_t refused = driver.cycle() + 3;
+  check(model.apb_write(kProtoData, 1, 0xF, refused), "slot in use refused");
+  const kcf::ReadResult before = model.apb_read(kFlags, refused + 1);
+  check(before.exact && before.data == 0, "flag not seen at a + 1");
+  for (uint64_t cycle = refused + 2; cycle <= refused + 3; ++cycle) {
+    const kcf::ReadResult open = model.apb_read(kFlags, cycle);
+    check(!open.exact && (open.data | open.alternate) == 0x8, "flag open at a + 2 and a + 3");
+  }
+  const kcf::ReadResult after = model.apb_read(kFlags, refused + 4);
+  check(after.exact && after.data == 0x8, "flag seen at a + 4");
+
+  // A flag set in the cycle of its W1C write stays set
+  const uint64_t again = refused + 7;
+  model.apb_write(kProtoData, 1, 0xF, again);
+  model.apb_write(kFlags, 0x8, 0xF, again + 2);
+  check(!model.hazards().empty(), "a clear inside the open cycles is a hazard");
+  model.clear_logs();
+  driver.set_cycle(again + 20);
+  driver.wait(1);
+  const uint64_t third = driver.cycle() + 1;
+  model.apb_write(kProtoData, 1, 0xF, third);
+  check(model.apb_read(kFlags, third + 5).data == 0x8, "flag set again");
+  check(!model.apb_write(kFlags, 0x8, 0xF, third + 7), "W1C accepted");
+  check(model.apb_read(kFlags, third + 9).data == 0, "flag cleared");
+  check(model.hazards().empty(), "no hazard");
+}
+
+// Totals and WINDOW_COUNT of a publication in the cycle of a statistics clear
+void test_clear_publication(const kcf::Config& config) {
+  for (int offset = 0; offset < 3; ++offset) {
+    Driver driver(config);
+    kcf::Model& model = driver.model();
+    driver.load_prototype(0, lowpass_prototype(0.3));
+    driver.commit({{0, 0}}, 0x6000, 8);
+    std::vector<kcf::Sample> samples(static_cast<size_t>(8192 * config.lanes), kcf::Sample{0, 0});
+    samples[1000] = kcf::Sample{24000, 0};
+    driver.stream(samples, true);
+    check(driver.read(kWindowCount).data == 1, "window 0 published");
+
+    // Beat b + N + 4 is accepted in cycle s - 1, so its step is s
+    driver.zeros(config.latency + 4, true);
+    driver.zeros(1, false);
+    const uint64_t step = driver.cycle() + 1;
+
+    // The clear holds from a + 1 and the publication from s + 2
+    const uint64_t clear = step + static_cast<uint64_t>(offset);
+    driver.set_cycle(clear);
+    check(!model.apb_write(kCtrl, 2, 0xF, clear), "STATS_CLEAR accepted");
+    driver.wait(10);
+    const uint32_t accepted = driver.model().windows()[1].accepted[0];
+    const std::string when = "clear at s + " + std::to_string(offset);
+    check(accepted == 1, "one peak accepted in window 1");
+    check(driver.read(kAcceptedLast).data == accepted, when + ": _LAST takes the counts");
+    check(driver.read(kAcceptedTotal).data == (offset == 0 ? accepted : 0u), when + ": total");
+    check(driver.read(kWindowCount).data == (offset == 0 ? 1u : 0u), when + ": WINDOW_COUNT");
+    check(model.hazards().empty(), "no hazard");
+  }
+}
+
+// Residual overs count in an enabled window without a valid bank
+void test_residual_without_bank(const kcf::Config& config) {
+  Driver driver(config);
+  driver.commit({}, 0x4000, 8);
+  std::vector<kcf::Sample> samples(static_cast<size_t>(8192 * config.lanes), kcf::Sample{0, 0});
+  for (int n = 0; n < 100; ++n) samples[2000 + n] = kcf::Sample{20000, -3000};
+  driver.stream(samples, true);
+  driver.zeros(16, true);
+  driver.flush();
+  const std::vector<kcf::WindowRecord>& windows = driver.model().windows();
+  check(windows.size() == 3 && windows[1].enable && !windows[1].bank_valid,
+        "window 1 enabled without a bank");
+  check(count_outcome(driver.model().peaks(), 0, kcf::PeakOutcome::Ignored) > 0,
+        "peaks ignored");
+  check(driver.model().starts().empty(), "no pulse");
+  check(driver.read(kResidualLast).data == 100, "RESIDUAL_LAST counts 100 overs");
+  check(driver.read(kResidualTotal).data == 100, "RESIDUAL_TOTAL counts 100 overs");
+  check(driver.model().hazards().empty(), "no hazard");
+}
+
+// =============================================================================
+// Weight loop arithmetic, worked by hand
+// =============================================================================
+
+// The recipes below restate the section on carrier weights apart from the
+// model, so the model-level cases have an expected value of their own
+int64_t doc_log2(uint64_t x) {
+  if (x == 0) return 0;
+  int top = 63;
+  while (((x >> top) & 1) == 0) --top;
+  uint64_t m = top < 17 ? x << (17 - top) : x >> (top - 17);
+  int64_t fraction = 0;
+  for (int j = 1; j <= 16; ++j) {
+    const uint64_t q = m * m;
+    const bool one = q >= (uint64_t{1} << 35);
+    if (one) fraction += int64_t{1} << (16 - j);
+    m = one ? q >> 18 : q >> 17;
+  }
+  return (int64_t{top} << 16) + fraction;
+}
+
+std::vector<uint32_t> doc_normalize(const std::vector<int64_t>& lw, const std::vector<bool>& use) {
+  static const int64_t constants[11] = {131028, 130983, 130895, 130718, 130364, 129660,
+                                        128263, 125515, 120194, 110218, 92682};
+  int64_t top = INT64_MIN;
+  for (size_t k = 0; k < lw.size(); ++k) {
+    if (use[k]) top = std::max(top, lw[k]);
+  }
+  std::vector<int64_t> share(lw.size(), 0);
+  int64_t total = 0;
+  int reference = -1;
+  for (size_t k = 0; k < lw.size(); ++k) {
+    if (!use[k]) continue;
+    const int64_t d = top - lw[k];
+    int64_t x = 131072;
+    for (int i = 10; i >= 0; --i) {
+      if ((d % 2048 >> i) & 1) x = (x * constants[i] + 65536) >> 17;
+    }
+    share[k] = (d >> 11) >= 18 ? 0 : x >> (d >> 11);
+    total += share[k];
+    if (d == 0 && reference < 0) reference = static_cast<int>(k);
+  }
+  std::vector<uint32_t> weight(lw.size(), 0);
+  const int64_t r = (int64_t{1} << 34) / total;
+  int64_t sum = 0;
+  for (size_t k = 0; k < lw.size(); ++k) {
+    if (!use[k] || static_cast<int>(k) == reference) continue;
+    weight[k] = static_cast<uint32_t>((share[k] * r + 65536) >> 17);
+    sum += weight[k];
+  }
+  weight[reference] = static_cast<uint32_t>(131072 - sum);
+  return weight;
+}
+
+// Controller steps 1 to 6 with floor and ceiling
+std::vector<int64_t> doc_control(const std::vector<int64_t>& lw, const std::vector<int64_t>& rho,
+                                 const std::vector<bool>& use, int64_t mu, int64_t floor,
+                                 int64_t ceiling) {
+  auto clamp = [floor, ceiling](int64_t x) { return std::min(std::max(x, floor), ceiling); };
+  int64_t high = INT64_MIN;
+  int64_t low = INT64_MAX;
+  int64_t n = 0;
+  for (size_t k = 0; k < lw.size(); ++k) {
+    if (!use[k]) continue;
+    high = std::max(high, rho[k]);
+    low = std::min(low, rho[k]);
+    ++n;
+  }
+  if (n < 2) return lw;
+  const int64_t c = (high + low) >> 1;
+  std::vector<int64_t> v(lw.size(), 0);
+  int64_t v_sum = 0;
+  for (size_t k = 0; k < lw.size(); ++k) {
+    if (!use[k]) continue;
+    const int64_t e = std::clamp<int64_t>((rho[k] - c) >> 5, -131072, 131071);
+    v[k] = -((mu * e + 32768) >> 16);
+    v_sum += v[k];
+  }
+  std::vector<int64_t> t = lw;
+  int64_t before = 0;
+  int64_t after = 0;
+  for (size_t k = 0; k < lw.size(); ++k) {
+    if (!use[k]) continue;
+    t[k] = clamp(lw[k] + v[k] - v_sum / n);
+    before += lw[k];
+    after += t[k];
+  }
+  std::vector<int64_t> next = lw;
+  for (size_t k = 0; k < lw.size(); ++k) {
+    if (use[k]) next[k] = clamp(t[k] + (before - after) / n);
+  }
+  return next;
+}
+
+void test_log2() {
+  check(kcf::log2_fixed(0) == 0 && kcf::log2_fixed(1) == 0, "lg(0) = lg(1) = 0");
+  check(kcf::log2_fixed(uint64_t{1} << 47) == (int64_t{47} << 16), "lg(2^47) = 47");
+  check(kcf::log2_fixed(3) == 103872, "lg(3) = 103872, exact 103872.10");
+  check(kcf::log2_fixed(0x123456789) == 2109355, "lg(0x123456789) = 2109355");
+
+  // Never above the exact value and at most 2.4 LSB below it
+  std::mt19937_64 random(kSeed + 1);
+  double worst = 0.0;
+  for (int trial = 0; trial < 100000; ++trial) {
+    const int bits = 1 + static_cast<int>(random() % 48);
+    const uint64_t x = (random() >> (64 - bits)) | (uint64_t{1} << (bits - 1));
+    const double exact = std::log2(static_cast<double>(x)) * 65536.0;
+    const double below = exact - static_cast<double>(kcf::log2_fixed(x));
+    if (below < -1e-6 || below > 2.4) check(false, "lg error outside 0 to 2.4 LSB");
+    worst = std::max(worst, below);
+    if (kcf::log2_fixed(x) != doc_log2(x)) check(false, "lg differs from the restated recipe");
+  }
+  std::printf("  lg sweep (seed %llu): worst %.3f LSB below\n",
+              static_cast<unsigned long long>(kSeed + 1), worst);
+}
+
+// Two carriers with powers of two everywhere, so every logarithm is exact:
+// S = 2^30, L = 2^13, w = 2^16, E = 2^15, P = 2^20 and 2^18, B = 2^12.
+// X = (30 - 13 - 40 - lambda) 2^16, V = X + (32 + 15 - 20 or 18) 2^16, and
+// rho = V - 24 2^16 + 32 2^16.
+void test_estimate_hand() {
+  for (int lambda = 0; lambda < 2; ++lambda) {
+    kcf::EstimateInput input;
+    input.csq_sum = uint64_t{1} << 30;
+    input.length = 1u << 13;
+    input.lambda = lambda;
+    input.enable = {true, true, false};
+    input.weight = {65536, 65536, 0};
+    input.energy = {32768, 32768, 32768};
+    input.budget = {4096, 4096, 4096};
+    input.power = {1u << 20, 1u << 18, 1u << 18};
+    const kcf::Estimate result = kcf::estimate(input);
+    const int64_t v0 = 4 - lambda;
+    check(result.measured[0] && result.measured[1] && !result.measured[2],
+          "carriers 0 and 1 measured");
+    check(result.v[0] == (v0 << 16) && result.v[1] == ((v0 + 2) << 16), "V = 4 - lambda and 6 - lambda");
+    check(result.rho[0] == ((v0 + 8) << 16) && result.rho[1] == ((v0 + 10) << 16),
+          "rho = 12 - lambda and 14 - lambda");
+    check(result.evm[0] == 256 * v0 && result.evm[1] == 256 * (v0 + 2), "CAR_EVM 256 V");
+  }
+
+  // A zero weight, energy or power leaves a carrier unmeasured
+  kcf::EstimateInput input;
+  input.csq_sum = 1;
+  input.length = 1;
+  input.lambda = 1;
+  input.enable = {true, true, true};
+  input.weight = {0, 1, 1};
+  input.energy = {1, 0, 1};
+  input.budget = {0, 0, 0};
+  input.power = {1, 1, 0};
+  const kcf::Estimate none = kcf::estimate(input);
+  check(!none.measured[0] && !none.measured[1] && !none.measured[2], "zero inputs not measured");
+}
+
+// From rho = 11 and 13 (2^16) the midpoint is 12, e = -2048 and 2048, and
+// with mu = 1/8 the moves are 256 and -256. The normalization of 256 and
+// -256 gives shares 2^17 and 110218 (K_9), T = 241290, R = 71200, so
+// w1 = (110218 R + 2^16) >> 17 = 59872 and w0 = 2^17 - w1 = 71200.
+void test_control_hand() {
+  const kcf::LogLimits limits{-8192, 8192};
+  const std::vector<int16_t> moved =
+      kcf::control({0, 0, 0}, {11 << 16, 13 << 16, 0}, {true, true, false}, 0x2000, limits);
+  check(moved[0] == 256 && moved[1] == -256 && moved[2] == 0, "moves +256 and -256");
+  const std::vector<uint32_t> weight = kcf::normalize(moved, {true, true, false});
+  check(weight[0] == 71200 && weight[1] == 59872 && weight[2] == 0, "weights 71200 and 59872");
+
+  // rho = 0, 16 and 8 (2^16): e = -16384, 16384, 0, moves 2048, -2048, 0.
+  // Trial weights clamp(10148) = 8192, -2148 and 0; s = div(8000 - 6044, 3) =
+  // 652, so the new log weights are 8192, -1496 and 652.
+  const std::vector<int16_t> clamped =
+      kcf::control({8100, -100, 0}, {0, 16 << 16, 8 << 16}, {true, true, true}, 0x2000, limits);
+  check(clamped[0] == 8192 && clamped[1] == -1496 && clamped[2] == 652,
+        "clamp and recentring give 8192, -1496, 652");
+  check(kcf::normalize(clamped, {true, true, true}) ==
+            std::vector<uint32_t>({117491, 4425, 9156}),
+        "weights 117491, 4425, 9156");
+
+  // One carrier in use does not move, and a ceiling below the floor wins
+  const std::vector<int16_t> single =
+      kcf::control({100, 0}, {5 << 16, 9 << 16}, {true, false}, 0x2000, limits);
+  check(single[0] == 100 && single[1] == 0, "one carrier in use keeps its log weight");
+  const kcf::LogLimits inverted{100, -100};
+  check(inverted.clamp(0) == -100 && inverted.clamp(500) == -100, "the ceiling wins");
+
+  // The restated recipe agrees on random cases
+  std::mt19937_64 random(kSeed + 2);
+  std::uniform_int_distribution<int> log_value(-9000, 9000);
+  std::uniform_int_distribution<int64_t> rho_value(-(int64_t{1} << 24), int64_t{1} << 24);
+  for (int trial = 0; trial < 2000; ++trial) {
+    std::vector<int16_t> lw(4);
+    std::vector<int64_t> wide(4);
+    std::vector<int64_t> rho(4);
+    std::vector<bool> use(4);
+    for (int k = 0; k < 4; ++k) {
+      lw[k] = static_cast<int16_t>(log_value(random));
+      wide[k] = lw[k];
+      rho[k] = rho_value(random);
+      use[k] = (random() & 3) != 0;
+    }
+    const uint16_t mu = static_cast<uint16_t>(random());
+    const std::vector<int16_t> got = kcf::control(lw, rho, use, mu, limits);
+    const std::vector<int64_t> want = doc_control(wide, rho, use, mu, -8192, 8192);
+    for (int k = 0; k < 4; ++k) {
+      if (got[k] != want[k]) check(false, "controller differs from the restated recipe");
+    }
+  }
+}
+
+// Carriers 0 and 1 are in force with lw = 0, B = 2^12, E = 2^15, and the
+// commit doubles the budget of carrier 1 and adds carrier 2 (B = 2^12,
+// E = 2^14). P = 2^20, 2^18, 2^16. In units of 2^16: g0 = 29 on both sides,
+// g1 = 27 in force and 29 committed, g2 = 26. x0 = 0, x1 = 2 2^16,
+// r = -(29 + 27) 2^16 / 2, x2 = r + 26 2^16 = -2^17, z = 0, so
+// lw = 0, 2048, -2048. Shares 2^16, 2^17, 2^15, T = 229376, R = 74898.
+void test_placement_hand() {
+  const kcf::LogLimits limits{-8192, 8192};
+  kcf::PlacementTable before{{true, true, false}, {4096, 4096, 4096}, {32768, 32768, 16384}};
+  kcf::PlacementTable after{{true, true, true}, {4096, 8192, 4096}, {32768, 32768, 16384}};
+  const std::vector<uint32_t> power = {1u << 20, 1u << 18, 1u << 16};
+  kcf::Placement placed = kcf::place({0, 0, 0}, before, after, power, limits);
+  check(placed.log_weight == std::vector<int16_t>({0, 2048, -2048}), "placement 0, 2048, -2048");
+  check(placed.placed == std::vector<bool>({true, true, true}), "all three placed");
+  std::vector<int16_t> lw = placed.log_weight;
+  check(kcf::normalize_placed(lw, {true, true, true}, placed.placed) ==
+            std::vector<uint32_t>({37449, 74898, 18725}),
+        "weights 37449, 74898, 18725");
+
+  // From lw = 256 and -256 the shift keeps the mean: x = 16384, 114688 and
+  // -131072, z = 0, lw = 256, 1792, -2048
+  placed = kcf::place({256, -256, 0}, before, after, power, limits);
+  check(placed.log_weight == std::vector<int16_t>({256, 1792, -2048}),
+        "placement 256, 1792, -2048");
+
+  // No power reported: P cancels for the retained carriers, x = 16384 and
+  // 114688, z = 0 - 65536, so lw = -768 and 768. Carrier 2 is not seeded and
+  // takes the mean of the placed ones, div(-768 + 768, 2) = 0.
+  placed = kcf::place({256, -256, 0}, before, after, {0, 0, 0}, limits);
+  check(placed.log_weight == std::vector<int16_t>({-768, 768, 0}) && !placed.placed[2],
+        "unseeded carrier not placed");
+  lw = {-768, 768, 999};
+  kcf::normalize_placed(lw, {true, true, true}, placed.placed);
+  check(lw[2] == 0, "unplaced carrier takes the mean of the placed ones");
+
+  // A shift moves every placed carrier when the committed table drops one:
+  // in force 0 and 1 at 100 and 300, committed 1 alone, z = 200 64 - 300 64
+  kcf::PlacementTable only_one{{false, true, false}, {4096, 4096, 4096}, {32768, 32768, 16384}};
+  placed = kcf::place({100, 300, 0}, before, only_one, power, limits);
+  check(placed.log_weight[1] == 200 && placed.log_weight[0] == 100, "shift keeps the mean 200");
+}
+
+// =============================================================================
+// Weight loop through the model
+// =============================================================================
+
+struct LoopCarrier {
+  int slot;
+  uint16_t budget;
+  uint32_t energy;
+};
+
+// Commits the carriers, sends window 1 with isolated peaks and the first
+// D_S + 10 beats of window 2, whose first beat is accepted in cycle c
+class LoopRun {
+ public:
+  LoopRun(const kcf::Config& config, const std::vector<LoopCarrier>& carriers, int peaks)
+      : driver(config), carriers_(carriers) {
+    measure = config.lanes == 2 ? 405 : 340;
+    estimate_cycles = 42 + 81 * static_cast<uint64_t>(config.carriers);
+    update_cycles = 160 + 119 * static_cast<uint64_t>(config.carriers);
+    std::vector<Carrier> table;
+    for (size_t k = 0; k < carriers.size(); ++k) {
+      const LoopCarrier& carrier = carriers[k];
+      driver.load_prototype(carrier.slot, lowpass_prototype(0.3 - 0.05 * static_cast<double>(k)));
+      driver.write(kSlotEnergy + 4 * carrier.slot, carrier.energy);
+      driver.write(0x108 + 16 * static_cast<uint32_t>(k), carrier.budget);
+      table.push_back({static_cast<int32_t>(0x01000000 * k), carrier.slot});
+    }
+    driver.commit(table, 0x6000, 8);
+    driver.wait(3000);
+
+    std::vector<kcf::Sample> samples(static_cast<size_t>(8192 * config.lanes), kcf::Sample{0, 0});
+    for (int k = 0; k < peaks; ++k) samples[1000 + 400 * k] = kcf::Sample{24000, 3000};
+    driver.stream(samples, true);
+    window_beat = driver.model().beats_pushed();
+    window_accept = driver.cycle() + 1;
+    driver.zeros(measure + 10, true);
+  }
+
+  // S of window 1 from the logged starts
+  uint64_t sum() const {
+    uint64_t total = 0;
+    for (const kcf::StartEvent& start : driver.model().starts()) {
+      if (start.window == 1) total += start.csq;
+    }
+    return total;
+  }
+
+  uint64_t known() const { return window_accept + measure + 5; }
+
+  // Sends a report and returns the cycle of its last beat
+  uint64_t report(const std::vector<uint32_t>& power) {
+    const int count = driver.config().carriers;
+    for (int k = 0; k < count; ++k) {
+      driver.set_cycle(driver.cycle() + 1);
+      const uint32_t value = k < static_cast<int>(power.size()) ? power[k] : 0;
+      driver.model().power_beat(k, value, k + 1 == count, driver.cycle());
+    }
+    return driver.cycle();
+  }
+
+  // Rest of window 2 and the first beats of window 3
+  void finish() {
+    driver.zeros(8192 - measure - 10, false);
+    driver.zeros(16, true);
+  }
+
+  // Expected estimate and log weights of the update of window 1
+  void expect(const std::vector<uint32_t>& power, const std::vector<int64_t>& lw,
+              std::vector<int16_t>& evm, std::vector<int64_t>& next_lw,
+              std::vector<uint32_t>& next_weight, std::vector<bool>& use) const {
+    const int count = driver.config().carriers;
+    const int lambda = driver.config().lanes == 2 ? 1 : 0;
+    const int64_t x = doc_log2(sum()) - doc_log2(8192) - (int64_t{40 + lambda} << 16);
+    std::vector<int64_t> rho(count, 0);
+    use.assign(count, false);
+    std::vector<bool> enabled(count, false);
+    evm.assign(count, 0);
+    const std::vector<uint32_t> weight = driver.model().builds().front().weight;
+    for (size_t k = 0; k < carriers_.size(); ++k) {
+      enabled[k] = true;
+      if (power[k] == 0) continue;
+      const int64_t v = x + 2 * doc_log2(weight[k]) + doc_log2(carriers_[k].energy) -
+                        doc_log2(power[k]);
+      rho[k] = v - 2 * doc_log2(carriers_[k].budget) + (int64_t{32} << 16);
+      evm[k] = static_cast<int16_t>(std::clamp<int64_t>((v + 128) >> 8, -32768, 32767));
+      use[k] = carriers_[k].budget != 0;
+    }
+    std::vector<int64_t> start_lw = lw;
+    start_lw.resize(count, 0);
+    next_lw = doc_control(start_lw, rho, use, 0x2000, -8192, 8192);
+    next_weight = doc_normalize(next_lw, enabled);
+  }
+
+  Driver driver;
+  int measure;
+  uint64_t estimate_cycles;
+  uint64_t update_cycles;
+  uint64_t window_beat = 0;
+  uint64_t window_accept = 0;
+
+ private:
+  std::vector<LoopCarrier> carriers_;
+};
+
+// Two carriers: decision, estimate, weights, building, pass and the next
+// window's pulse, each at its cycle
+void test_loop_update(const kcf::Config& config) {
+  LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000}}, 6);
+  kcf::Model& model = run.driver.model();
+  const std::vector<uint32_t> power = {1u << 20, 1u << 17};
+  const uint64_t last = run.report(power);
+  const uint64_t decide = std::max(run.known(), last + 1);
+  const uint64_t start = decide + 1;
+  check(run.sum() > 0, "window 1 has pulses");
+
+  std::vector<int16_t> evm;
+  std::vector<int64_t> lw;
+  std::vector<uint32_t> weight;
+  std::vector<bool> use;
+  run.expect(power, {0, 0, 0, 0, 0, 0, 0, 0}, evm, lw, weight, use);
+  check(lw[0] != lw[1], "the weights move apart");
+
+  const uint32_t base = 0x9;  // BANK_VALID, ACTIVE_BANK 1
+  check(model.apb_read(kStatus, start + 1).data == base, "BUILDING not yet seen at u + 1");
+  check(model.apb_read(kStatus, start + 2).data == (base | 2), "BUILDING seen at u + 2");
+  const uint64_t evm_cycle = start + run.estimate_cycles;
+  check(model.apb_read(0x404, evm_cycle).data == 0, "CAR_EVM not yet seen at u + C_E");
+  for (int k = 0; k < 2; ++k) {
+    const kcf::ReadResult read = model.apb_read(0x404 + 16 * k, evm_cycle + 1 + k);
+    check(read.exact && read.data == static_cast<uint16_t>(evm[k]),
+          "CAR_EVM " + std::to_string(k) + " expected " + std::to_string(evm[k]) + " read " +
+              std::to_string(static_cast<int16_t>(read.data)));
+  }
+  const uint64_t weight_cycle = start + run.update_cycles;
+  check(model.apb_read(kCarWeight, weight_cycle).data == 65536, "weights not yet seen at u + C_U");
+  for (int k = 0; k < 2; ++k) {
+    const kcf::ReadResult read = model.apb_read(kCarWeight + 16 * k, weight_cycle + 1 + 2 * k);
+    check(read.exact && read.data == weight[k], "CAR_WEIGHT " + std::to_string(k));
+    const kcf::ReadResult logw = model.apb_read(0x40C + 16 * k, weight_cycle + 2 + 2 * k);
+    check(logw.data == static_cast<uint16_t>(lw[k]), "CAR_LOGW " + std::to_string(k));
+  }
+  const uint64_t ready = weight_cycle + 10 + 2 * 510;
+  check(model.apb_read(kStatus, ready).data == (base | 2), "still building at the entry");
+  check(model.apb_read(kStatus, ready + 1).data == (base | 4), "PULSE_READY seen after the pass");
+  check(model.apb_read(kFlags, ready + 3).data == 0, "no flag");
+
+  run.driver.set_cycle(ready + 4);
+  run.finish();
+  const std::vector<kcf::BuildRecord>& builds = model.builds();
+  check(builds.size() == 2 && !builds[1].commit && builds[1].weight == weight &&
+            builds[1].bank == 0,
+        "window 3 takes the update pulse in bank 0");
+  check(model.windows().size() == 4 && model.windows()[3].bank == 0, "window 3 uses bank 0");
+  const std::vector<kcf::UpdateRecord>& updates = model.updates();
+  const kcf::UpdateRecord& update = updates.back();
+  check(update.measured_window == 1 && update.moved && update.decide_cycle == decide &&
+            update.start_cycle == start && update.csq_sum == run.sum() && update.length == 8192,
+        "update record of window 1");
+  check(model.hazards().empty(), "no hazard");
+}
+
+// Carrier 0 reports zero power: ZERO_POWER, no estimate for it, and the two
+// other carriers move while carrier 0 keeps its log weight
+void test_loop_zero_power(const kcf::Config& config) {
+  LoopRun run(config, {{0, 4096, 30000}, {1, 4096, 20000}, {2, 8192, 25000}}, 6);
+  kcf::Model& model = run.driver.model();
+  const std::vector<uint32_t> power = {0, 1u << 20, 1u << 16};
+  const uint64_t last = run.report(power);
+  const uint64_t decide = std::max(run.known(), last + 1);
+  std::vector<int16_t> evm;
+  std::vector<int64_t> lw;
+  std::vector<uint32_t> weight;
+  std::vector<bool> use;
+  run.expect(power, {0, 0, 0, 0, 0, 0, 0, 0}, evm, lw, weight, use);
+  check(!use[0] && use[1] && use[2], "carriers 1 and 2 in use");
+
+  check(model.apb_read(kFlags, decide + 2).data == 0, "ZERO_POWER not yet seen at d + 2");
+  check(model.apb_read(kFlags, decide + 3).data == 0x4, "ZERO_POWER seen at d + 3");
+  const uint64_t done = decide + 1 + run.update_cycles + 1;
+  check(model.apb_read(0x404, done).data == 0, "CAR_EVM of carrier 0 kept");
+  check(model.apb_read(0x404 + 16, done + 1).data == static_cast<uint16_t>(evm[1]), "CAR_EVM 1");
+  check(model.apb_read(0x40C, done + 2).data == 0, "CAR_LOGW of carrier 0 kept");
+  for (int k = 0; k < 3; ++k) {
+    const uint32_t read = model.apb_read(kCarWeight + 16 * k, done + 3 + k).data;
+    check(read == weight[k], "CAR_WEIGHT " + std::to_string(k) + " expected " +
+                                 std::to_string(weight[k]) + " read " + std::to_string(read));
+  }
+  check(model.hazards().empty(), "no hazard");
+}
+
+// A window without a pulse: QUIET_WINDOW and every weight and estimate held
+void test_loop_quiet(const kcf::Config& config) {
+  LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000}}, 0);
+  kcf::Model& model = run.driver.model();
+  const uint64_t last = run.report({1u << 20, 1u << 17});
+  const uint64_t decide = std::max(run.known(), last + 1);
+  check(model.apb_read(kFlags, decide + 2).data == 0, "QUIET_WINDOW not yet seen at d + 2");
+  check(model.apb_read(kFlags, decide + 3).data == 0x40, "QUIET_WINDOW seen at d + 3");
+  const uint64_t done = decide + 1 + run.update_cycles + 2000;
+  check(model.apb_read(kStatus, done).data == 0x9, "no build");
+  check(model.apb_read(0x404, done + 1).data == 0, "CAR_EVM held");
+  check(model.apb_read(kCarWeight, done + 2).data == 65536, "weights held");
+  const kcf::UpdateRecord& update = model.updates().back();
+  check(update.held && !update.started && update.flags == 0x40, "update held");
+  check(model.hazards().empty(), "no hazard");
+}
+
+// No report: MISSING_REPORT decided at t + 1025
+void test_loop_missing(const kcf::Config& config) {
+  LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000}}, 6);
+  kcf::Model& model = run.driver.model();
+  const uint64_t decide = std::max(run.known(), run.window_accept + 1 + 1025);
+  run.driver.set_cycle(decide);
+  check(model.apb_read(kFlags, decide + 2).data == 0, "MISSING_REPORT not yet seen at d + 2");
+  check(model.apb_read(kFlags, decide + 3).data == 0x2, "MISSING_REPORT seen at d + 3");
+
+  // A report after t + 1024 belongs to window 2 and changes CAR_POWER only
+  run.driver.set_cycle(decide + 10);
+  run.report({1u << 20, 1u << 17});
+  run.driver.wait(3000);
+  check(run.driver.read(0x400).data == (1u << 20), "CAR_POWER written");
+  check(run.driver.read(kStatus).data == 0x9, "no build");
+  check(run.driver.read(kCarWeight).data == 65536, "weights held");
+  const kcf::UpdateRecord& update = model.updates().back();
+  check(update.measured_window == 1 && update.held && update.flags == 0x2, "update held");
+  check(model.hazards().empty(), "no hazard");
+}
+
+// A second report in the interval of a window changes CAR_POWER only, and
+// the update reads the first
+void test_loop_two_reports(const kcf::Config& config) {
+  LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000}}, 6);
+  kcf::Model& model = run.driver.model();
+  const std::vector<uint32_t> power = {1u << 20, 1u << 17};
+  run.report(power);
+  const uint64_t last = run.report({1u << 16, 1u << 22});
+  const uint64_t start = std::max(run.known(), last + 1) + 1;
+  std::vector<int16_t> evm;
+  std::vector<int64_t> lw;
+  std::vector<uint32_t> weight;
+  std::vector<bool> use;
+  run.expect(power, {0, 0, 0, 0, 0, 0, 0, 0}, evm, lw, weight, use);
+  check(model.apb_read(kCarPower, start).data == (1u << 16), "CAR_POWER from the second report");
+  const uint64_t done = start + run.update_cycles + 1;
+  for (int k = 0; k < 2; ++k) {
+    check(model.apb_read(0x404 + 16 * k, done + 2 * k).data == static_cast<uint16_t>(evm[k]),
+          "CAR_EVM " + std::to_string(k) + " from the first report");
+    check(model.apb_read(kCarWeight + 16 * k, done + 2 * k + 1).data == weight[k],
+          "CAR_WEIGHT " + std::to_string(k) + " from the first report");
+  }
+  check(model.hazards().empty(), "no hazard");
+}
+
+// One carrier in use writes its estimate and keeps a weight of exactly 1.0
+void test_loop_one_carrier(const kcf::Config& config) {
+  LoopRun run(config, {{0, 4096, 30000}}, 6);
+  kcf::Model& model = run.driver.model();
+  const std::vector<uint32_t> power = {1u << 20};
+  const uint64_t last = run.report(power);
+  const uint64_t start = std::max(run.known(), last + 1) + 1;
+  std::vector<int16_t> evm;
+  std::vector<int64_t> lw;
+  std::vector<uint32_t> weight;
+  std::vector<bool> use;
+  run.expect(power, {0, 0, 0, 0, 0, 0, 0, 0}, evm, lw, weight, use);
+  check(model.apb_read(kStatus, start + 2).data == 0x9, "no BUILDING");
+  const kcf::ReadResult read = model.apb_read(0x404, start + run.estimate_cycles + 1);
+  check(read.exact && read.data == static_cast<uint16_t>(evm[0]), "CAR_EVM written");
+  check(model.apb_read(kCarWeight, start + run.update_cycles + 1).data == 131072, "weight 2^17");
+  const kcf::UpdateRecord& update = model.updates().back();
+  check(update.started && !update.moved, "estimate only");
+  check(model.hazards().empty(), "no hazard");
+}
+
+// A commit adds carrier 2 and doubles the budget of carrier 1; the powers
+// are those of the report of window 1, and the placement is the hand case
+void test_loop_new_carrier(const kcf::Config& config) {
+  LoopRun run(config, {{0, 4096, 32768}, {1, 4096, 32768}}, 0);
+  kcf::Model& model = run.driver.model();
+  run.driver.load_prototype(2, lowpass_prototype(0.1));
+  run.driver.write(kSlotEnergy + 8, 16384);
+  run.report({1u << 20, 1u << 18, 1u << 16});
+  run.driver.wait(1200);
+  run.driver.write(0x108 + 16, 8192);
+  run.driver.write(kCarConfig + 32, 1u | (2u << 8));
+  run.driver.write(kCtrl, 1);
+  const uint64_t request = run.driver.cycle() + 2;
+  const uint64_t normalize = 155 + 136 * static_cast<uint64_t>(config.carriers);
+  const uint32_t expected_log[3] = {0, 2048, 0xF800};
+  const uint32_t expected_weight[3] = {37449, 74898, 18725};
+  check(model.apb_read(kCarWeight, request + normalize).data == 65536, "old weights at r + C_N");
+  for (int k = 0; k < 3; ++k) {
+    check(model.apb_read(0x40C + 16 * k, request + normalize + 1 + 2 * k).data == expected_log[k],
+          "CAR_LOGW " + std::to_string(k));
+    check(model.apb_read(kCarWeight + 16 * k, request + normalize + 2 + 2 * k).data ==
+              expected_weight[k],
+          "CAR_WEIGHT " + std::to_string(k));
+  }
+  check(model.hazards().empty(), "no hazard");
+}
+
+// A commit request before u + C_E abandons the update: no estimate, no
+// weight, and the commit builds from the old log weights
+void test_loop_abandoned(const kcf::Config& config) {
+  LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000}}, 6);
+  kcf::Model& model = run.driver.model();
+  const uint64_t last = run.report({1u << 20, 1u << 17});
+  const uint64_t start = std::max(run.known(), last + 1) + 1;
+  run.driver.set_cycle(start + 10);
+  run.driver.write(kCtrl, 1);
+  const uint64_t request = run.driver.cycle() + 2;
+  check(request < start + run.estimate_cycles, "request before u + C_E");
+  run.driver.wait(run.update_cycles + 2000);
+  check(run.driver.read(0x404).data == 0, "CAR_EVM unchanged");
+  check(run.driver.read(0x40C).data == 0 && run.driver.read(0x40C + 16).data == 0,
+        "log weights unchanged");
+  check(run.driver.read(kCarWeight).data == 65536, "commit weights from the old log weights");
+  const std::vector<kcf::UpdateRecord>& updates = model.updates();
+  check(updates.size() >= 2 && updates[updates.size() - 2].abandoned, "update abandoned");
+  check(model.hazards().empty(), "no hazard");
+}
+
+// =============================================================================
 // Registers
 // =============================================================================
 
@@ -925,6 +1667,7 @@ void test_registers(const kcf::Config& config) {
   check(driver.read(kProtoAddr).data == ((2u << 8) | 5u), "refused write keeps the address");
   check((driver.read(kFlags).data & 0x8) != 0, "PROTO_REFUSED set");
   check(driver.write(kSlotEnergy + 8, 5), "energy write to a slot in use is refused");
+  driver.wait(3);
   check(!driver.write(kFlags, 0x8) && (driver.read(kFlags).data & 0x8) == 0, "W1C clears");
   if (config.slots < 16) {
     driver.write(kProtoAddr, static_cast<uint32_t>(config.slots) << 8);
@@ -969,6 +1712,10 @@ int main() {
   run_case("normalize_equal", test_normalize_equal);
   run_case("energy", test_energy);
   run_case("plateau", test_plateau);
+  run_case("log2", test_log2);
+  run_case("estimate_hand", test_estimate_hand);
+  run_case("control_hand", test_control_hand);
+  run_case("placement_hand", test_placement_hand);
   for (const kcf::Config& config : builds) {
     const std::string suffix = std::string("_") + build_name(config);
     run_case("registers" + suffix, [&] { test_registers(config); });
@@ -986,6 +1733,19 @@ int main() {
     run_case("overrun" + suffix, [&] { test_overrun(config); });
     run_case("stall_hazard" + suffix, [&] { test_stall_hazard(config); });
     run_case("swap_in_flight" + suffix, [&] { test_swap_in_flight(config); });
+    run_case("recommit" + suffix, [&] { test_recommit(config); });
+    run_case("commit_visibility" + suffix, [&] { test_commit_visibility(config); });
+    run_case("register_timing" + suffix, [&] { test_register_timing(config); });
+    run_case("clear_publication" + suffix, [&] { test_clear_publication(config); });
+    run_case("residual_without_bank" + suffix, [&] { test_residual_without_bank(config); });
+    run_case("loop_update" + suffix, [&] { test_loop_update(config); });
+    run_case("loop_zero_power" + suffix, [&] { test_loop_zero_power(config); });
+    run_case("loop_quiet" + suffix, [&] { test_loop_quiet(config); });
+    run_case("loop_missing" + suffix, [&] { test_loop_missing(config); });
+    run_case("loop_one_carrier" + suffix, [&] { test_loop_one_carrier(config); });
+    run_case("loop_two_reports" + suffix, [&] { test_loop_two_reports(config); });
+    run_case("loop_new_carrier" + suffix, [&] { test_loop_new_carrier(config); });
+    run_case("loop_abandoned" + suffix, [&] { test_loop_abandoned(config); });
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -1,0 +1,397 @@
+// =============================================================================
+// kcf_model_fair.cpp
+// Power reports and the carrier weight loop of the model
+// =============================================================================
+
+#include <algorithm>
+
+#include "kcf_model_internal.h"
+
+namespace kcf {
+
+namespace {
+
+constexpr uint64_t kReportSlack = 1024;  // cycles a report may trail its window
+constexpr uint64_t kSumLimit    = (uint64_t{1} << 48) - 1;
+constexpr uint64_t kLengthLimit = (uint64_t{1} << 24) - 1;
+
+constexpr uint32_t kMissingReport = 1u << 1;
+constexpr uint32_t kZeroPower     = 1u << 2;
+constexpr uint32_t kSidebandIndex = 1u << 4;
+constexpr uint32_t kQuietWindow   = 1u << 6;
+
+// Register timing in access cycles, see the register events of the window start
+constexpr uint64_t kFlagShows = 3;  // flags set from d + 2
+constexpr uint64_t kHolds     = 1;  // a value held from cycle c is read from c + 1
+
+uint64_t later(uint64_t cycle, uint64_t delay) { return cycle == kNever ? kNever : cycle + delay; }
+
+bool same_record(const BuildResult& left, const BuildResult& right) {
+  if (left.weight != right.weight || left.energy != right.energy) return false;
+  for (size_t k = 0; k < left.table.size(); ++k) {
+    if (left.table[k].enable != right.table[k].enable ||
+        left.table[k].budget != right.table[k].budget) {
+      return false;
+    }
+  }
+  return true;
+}
+
+int count_true(const std::vector<bool>& flags) {
+  return static_cast<int>(std::count(flags.begin(), flags.end(), true));
+}
+
+}  // namespace
+
+// =============================================================================
+// Power reports
+// =============================================================================
+
+void ModelState::power_beat(int tid, uint32_t power, bool last, uint64_t cycle) {
+  if (tid >= 0 && tid < config.carriers) {
+    power_now[tid] = power;
+    add_event(cycle + 2, cycle + 2, [tid, power](Registers& view) { view.car_power[tid] = power; });
+  } else {
+    flag_event(cycle, cycle, kSidebandIndex);
+  }
+  if (last) reports.push_back(Report{cycle, power_now});
+}
+
+// A report is decided in the cycle after its last beat. It belongs to the
+// latest window that started more than 1024 cycles before that beat, or to
+// window 0, whose interval starts at the reset.
+void ModelState::decide_report(uint64_t cycle) {
+  const Report report = reports.front();
+  reports.pop_front();
+  size_t index = 0;
+  for (size_t candidate = windows.size(); candidate > 1; --candidate) {
+    const Window& window = windows[candidate - 1];
+    if (window.start + kReportSlack >= report.last) continue;
+    const uint64_t latest = step_high(window.record.first_beat);
+    if (latest == kNever || latest + kReportSlack >= report.last) {
+      hazard(cycle, "power report at the edge of its window interval");
+    }
+    index = candidate - 1;
+    break;
+  }
+  if (!requests.empty() && requests.front() == cycle) {
+    hazard(cycle, "power report decided in the cycle of a commit request");
+  }
+
+  // Reading: a window that is not measured still takes its report
+  Window& window = windows[index];
+  if (window.has_report) return;
+  window.has_report = true;
+  window.report_decided = cycle;
+  window.report_power = report.power;
+  report_taken = report.power;
+  report_taken_cycle = cycle;
+}
+
+// =============================================================================
+// Window measurement
+// =============================================================================
+
+bool ModelState::measured(const Window& window) const {
+  return window.context.bank_valid && window.context.controls.enable;
+}
+
+// S of a window is known four cycles after step D_S of the next window
+uint64_t ModelState::measure_low(size_t index) const {
+  return later(step_low(windows[index].end_beat + latency.measure), 4);
+}
+
+uint64_t ModelState::measure_high(size_t index) const {
+  return later(step_high(windows[index].end_beat + latency.measure), 4);
+}
+
+// The record of the bank that the window used, as its last pass wrote it
+// before S was taken
+std::shared_ptr<const BuildResult> ModelState::bank_record(size_t index) {
+  const Window& window = windows[index];
+  std::shared_ptr<const BuildResult> record = window.context.build;
+  const uint64_t taken_low = measure_low(index) - 1;
+  const uint64_t taken_high = later(measure_high(index), 0);
+  for (const PassStart& start : pass_starts) {
+    if (start.bank != window.context.bank || start.low <= window.start) continue;
+    if (start.high != kNever && start.high < taken_low && !start.maybe) {
+      record = start.result;
+    } else if (start.low <= taken_high && !same_record(*start.result, *record)) {
+      hazard(measure_low(index), "a pass rewrites a bank record as S is taken");
+    }
+  }
+  return record;
+}
+
+// Cycle d of the decision of an ended window as far as it is known now. A
+// report still to come is decided earlier than the missing report.
+uint64_t ModelState::decision_time(size_t index) const {
+  const Window& window = windows[index];
+  if (window.end_beat < 0 || index + 1 >= windows.size()) return kNever;
+  if (!measured(window)) return windows[index + 1].start;
+  const uint64_t known = measure_low(index);
+  if (known == kNever) return kNever;
+  const uint64_t missing = windows[index + 1].start + kReportSlack + 1;
+  return std::max(known, window.has_report ? window.report_decided : missing);
+}
+
+void ModelState::decide_window(size_t index, uint64_t decide) {
+  Window& window = windows[index];
+  window.decided = true;
+  if (!measured(window)) return;
+  const uint64_t report =
+      window.has_report ? window.report_decided : windows[index + 1].start + kReportSlack + 1;
+
+  // Events of the decision
+  const bool has_report = window.has_report;
+  const uint64_t sum = std::min<uint64_t>(window.record.csq_sum, kSumLimit);
+  uint32_t flags = 0;
+  if (!has_report) flags |= kMissingReport;
+  if (has_report && sum == 0) flags |= kQuietWindow;
+  if (has_report) {
+    const std::vector<CarrierEntry>& in_force = windows.back().context.table;
+    for (int k = 0; k < config.carriers; ++k) {
+      if (in_force[k].enable && window.report_power[k] == 0) flags |= kZeroPower;
+    }
+    const Window& latest = windows.back();
+    if (latest.record.committed && (latest.start == decide || latest.start == decide + 1)) {
+      hazard(decide, "update decided as a window start changes the table in force");
+    }
+  }
+  const int64_t next_beat = windows[index + 1].record.first_beat;
+  auto decide_high = [this, index, report, has_report, next_beat]() {
+    const uint64_t high = measure_high(index);
+    const uint64_t end = step_high(next_beat);
+    if (high == kNever || (!has_report && end == kNever)) return kNever;
+    return std::max(high, has_report ? report : end + kReportSlack + 1);
+  };
+  if (flags != 0) {
+    add_event(decide + kFlagShows, later(decide_high(), kFlagShows),
+              [flags](Registers& view) { view.flags |= flags; }, kPlain,
+              [decide_high]() { return later(decide_high(), kFlagShows); });
+  }
+
+  UpdateRecord record{};
+  record.measured_window = index;
+  record.commit = false;
+  record.held = !has_report || sum == 0;
+  record.flags = flags;
+  record.evm = current_evm();
+  record.logw = log_weight;
+  record.weight = weight;
+  record.decide_cycle = decide;
+  record.csq_sum = sum;
+  record.length = std::min<uint64_t>(
+      static_cast<uint64_t>(window.end_beat - std::max<int64_t>(window.record.first_beat, 0)),
+      kLengthLimit);
+  if (has_report) record.power = window.report_power;
+  update_log.push_back(record);
+  if (record.held) return;
+
+  Update update;
+  update.window = index;
+  update.log_index = update_log.size() - 1;
+  update.decide = decide;
+  update.decide_high = decide_high;
+  updates.push_back(update);
+}
+
+// =============================================================================
+// Window updates
+// =============================================================================
+
+uint64_t Update::start_high() const {
+  const uint64_t high = decide_high ? decide_high() : decide;
+  return high == kNever ? kNever : std::max(start, high + 1);
+}
+
+// First cycle from d + 1 on with the engine free; a request in the same
+// cycle is processed first and makes the engine busy
+uint64_t ModelState::update_candidate(const Update& update) const {
+  return std::max(update.decide + 1, engine_free);
+}
+
+void ModelState::start_update(Update& update, uint64_t cycle) {
+  update.started = true;
+  update.start = cycle;
+  const size_t index = update.log_index;
+  const std::shared_ptr<const BuildResult> record = bank_record(update.window);
+  UpdateRecord& log = update_log[index];
+
+  // Estimate from the bank record, S, L and the latest report taken, which
+  // is the window's own with one report per window
+  EstimateInput input;
+  input.csq_sum = log.csq_sum;
+  input.length = log.length;
+  input.lambda = static_cast<int>(lambda);
+  input.power = report_taken;
+  log.power = report_taken;
+  for (int k = 0; k < config.carriers; ++k) {
+    input.enable.push_back(record->table[k].enable);
+    input.weight.push_back(record->weight[k]);
+    input.energy.push_back(record->energy[k]);
+    input.budget.push_back(record->table[k].budget);
+  }
+  update.input = input;
+  update.result = estimate(input);
+
+  // Controller over the carriers in use
+  const std::vector<CarrierEntry>& in_force = windows.back().context.table;
+  std::vector<bool> in_use(config.carriers, false);
+  std::vector<bool> enabled(config.carriers, false);
+  for (int k = 0; k < config.carriers; ++k) {
+    enabled[k] = in_force[k].enable;
+    in_use[k] = update.result.measured[k] && in_force[k].enable && input.budget[k] != 0;
+  }
+  update.moved = !commit_pending && count_true(in_use) >= 2;
+  update.in_use = in_use;
+  update.log_weight_before = log_weight;
+  update.log_weight = log_weight;
+  update.weight = weight;
+  if (update.moved) {
+    update.log_weight = control(log_weight, update.result.rho, in_use, regs.fair_step, limits());
+    update.weight = normalize(update.log_weight, enabled);
+  }
+  engine_free = cycle + latency.update;
+
+  std::vector<int16_t> evm = current_evm();
+  for (int k = 0; k < config.carriers; ++k) {
+    if (update.result.measured[k]) evm[k] = update.result.evm[k];
+  }
+  log.started = true;
+  log.start_cycle = cycle;
+  log.moved = update.moved;
+  log.measured = update.result.measured;
+  log.rho = update.result.rho;
+  log.evm = evm;
+  log.logw = update.log_weight;
+  log.weight = update.weight;
+
+  // Register changes, each from a fixed distance after u
+  const size_t number = static_cast<size_t>(&update - updates.data());
+  auto shown = [this, number](uint64_t delay) {
+    return [this, number, delay]() { return later(updates[number].start_high(), delay); };
+  };
+  const Estimate result = update.result;
+  add_event(cycle + latency.estimate + kHolds, shown(latency.estimate + kHolds)(),
+            [result](Registers& view) {
+              for (size_t k = 0; k < result.measured.size(); ++k) {
+                if (result.measured[k]) view.car_evm[k] = static_cast<uint16_t>(result.evm[k]);
+              }
+            }, estimate_tag(number), shown(latency.estimate + kHolds));
+  if (!update.moved) return;
+
+  abandon_build(cycle);
+  add_event(cycle + 1 + kHolds, shown(1 + kHolds)(),
+            [](Registers& view) {
+              view.building = true;
+              view.pulse_ready = false;
+            }, kUpdateBuilding, shown(1 + kHolds));
+  const std::vector<int16_t> shown_log = update.log_weight;
+  const std::vector<uint32_t> shown_weight = update.weight;
+  add_event(cycle + latency.update + kHolds, shown(latency.update + kHolds)(),
+            [shown_log, shown_weight](Registers& view) {
+              for (size_t k = 0; k < shown_log.size(); ++k) {
+                view.car_logw[k] = static_cast<uint16_t>(shown_log[k]);
+                view.car_weight[k] = shown_weight[k];
+              }
+            }, weight_tag(number), shown(latency.update + kHolds));
+  set_build(in_force, update.weight, false, cycle, cycle + latency.update,
+            shown(latency.update));
+}
+
+void ModelState::show_estimates(Update& update) {
+  update.estimates_shown = true;
+  for (size_t k = 0; k < update.result.measured.size(); ++k) {
+    if (update.result.measured[k]) evm_now[k] = static_cast<uint16_t>(update.result.evm[k]);
+  }
+}
+
+void ModelState::show_weights(Update& update) {
+  update.weights_shown = true;
+  update.finished = true;
+  if (!update.moved) return;
+  log_weight = update.log_weight;
+  weight = update.weight;
+}
+
+// A commit request abandons the update; what it had already written stays
+void ModelState::abandon_update(Update& update, uint64_t cycle) {
+  const size_t number = static_cast<size_t>(&update - updates.data());
+  const uint64_t latest = update.start_high();
+  if (latest != update.start) {
+    hazard(cycle, "commit request during an update whose start is open");
+  }
+  if (!update.estimates_shown) drop_events(estimate_tag(number), cycle);
+  if (!update.weights_shown) drop_events(weight_tag(number), cycle);
+  update.finished = true;
+  update_log[update.log_index].abandoned = true;
+}
+
+// =============================================================================
+// Control timeline
+// =============================================================================
+
+// Processes the control events up to the limit in the order of their cycles.
+// In one cycle the writes of a running update come before a commit request,
+// which comes before an update start.
+void ModelState::advance_control(uint64_t limit) {
+  for (;;) {
+    while (next_update < updates.size() && updates[next_update].finished) ++next_update;
+    Update* running = nullptr;
+    Update* waiting = nullptr;
+    for (size_t index = next_update; index < updates.size(); ++index) {
+      Update& update = updates[index];
+      if (update.finished) continue;
+      if (update.started && running == nullptr) running = &update;
+      if (!update.started && waiting == nullptr) waiting = &update;
+    }
+
+    // Candidate times in priority order
+    uint64_t times[6] = {kNever, kNever, kNever, kNever, kNever, kNever};
+    if (running != nullptr) {
+      times[0] = running->estimates_shown ? running->start + latency.update
+                                          : running->start + latency.estimate;
+    }
+    if (normalizing) times[1] = normalize_done;
+    if (!reports.empty()) times[2] = reports.front().last + 1;
+    if (!requests.empty()) times[3] = requests.front();
+    if (next_decide < windows.size()) times[4] = decision_time(next_decide);
+    if (waiting != nullptr) times[5] = update_candidate(*waiting);
+
+    uint64_t when = kNever;
+    for (uint64_t time : times) when = std::min(when, time);
+    if (when > limit) return;
+
+    if (times[0] == when) {
+      if (!running->estimates_shown) {
+        show_estimates(*running);
+        if (latency.estimate == latency.update) show_weights(*running);
+      } else {
+        show_weights(*running);
+      }
+      continue;
+    }
+    if (times[1] == when) {
+      finish_normalize();
+      continue;
+    }
+    if (times[2] == when) {
+      decide_report(when);
+      continue;
+    }
+    if (times[3] == when) {
+      requests.pop_front();
+      process_request(when);
+      continue;
+    }
+    if (times[4] == when) {
+      decide_window(next_decide, when);
+      ++next_decide;
+      continue;
+    }
+    start_update(*waiting, when);
+  }
+}
+
+}  // namespace kcf
