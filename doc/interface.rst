@@ -110,9 +110,9 @@ Power report format
 ===================
 
 The combiner sends one power report per window on the ``s_pwr`` stream. A
-report is a sequence of beats, one per carrier, each with the carrier index on
-``s_pwr_tid`` and the mean power per sample of that carrier on
-``s_pwr_tdata`` as a 32-bit unsigned number with LSB 2^-30 of full-scale power
+report is a sequence of beats up to the one with ``s_pwr_tlast`` set. Each beat
+carries a carrier index on ``s_pwr_tid`` and the mean power per sample of that
+carrier on ``s_pwr_tdata`` as a 32-bit unsigned number with LSB 2^-30 of full-scale power
 (the scale of I^2 + Q^2 of a sample). ``s_pwr_tlast`` marks the last beat of the
 report. A report describes the window that has just ended and arrives after
 that window's end marker. The handling of reports is specified in the section
@@ -254,9 +254,9 @@ Each generator holds its pulse bank from its assignment until its last tap has
 left the generator. A bank that any generator holds, or that a window with
 beats still ahead of any iteration's allocation stage uses, is never written.
 
-*********
+**********
 Correction
-*********
+**********
 
 For every accepted peak that got a generator the iteration computes a complex
 correction c from the detection samples d[m-1], d[m] and d[m+1] and the
@@ -269,9 +269,9 @@ to the output range, is below 2^-15 for every input.
 
 .. include:: numerics_excess.rst
 
-****************************
+*********************************
 Pulse generation and cancellation
-****************************
+*********************************
 
 Pulse taps
 ==========
@@ -318,18 +318,18 @@ a valid bank. The sample is a residual
 over when 4 (yI^2 + yQ^2) > T^2, with yI and yQ as integers with LSB 2^-15 and
 T as an integer with LSB 2^-16.
 
-**************
+***************
 Pulse synthesis
-**************
+***************
 
 The composite pulse is built from the carrier table, the per-slot prototypes
 and the carrier weights.
 
 .. include:: numerics_synth.rst
 
-**************
+***************
 Carrier weights
-**************
+***************
 
 .. include:: numerics_fair.rst
 

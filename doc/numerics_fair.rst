@@ -1,51 +1,260 @@
 ..
    ============================================================================
    numerics_fair.rst
-   Carrier weight normalization and power reports
+   Carrier weight loop arithmetic and timing
    ============================================================================
 
 Weights
 =======
 
-Every carrier has a log weight lw_k (CAR_LOGW, Q5.11 signed) and a linear
-weight w_k (CAR_WEIGHT, Q1.17 unsigned). Reset sets both to zero for every
-carrier. A carrier is in use when it is enabled in the table that the weights
-are normalized for. The linear weights of the carriers in use are proportional
-to 2^lw_k and add up to exactly 2^17, so the composite pulse has a center of
-exactly 1.0. Every other carrier has a linear weight of zero.
+Every carrier k has a log weight lw_k (CAR_LOGW, Q5.11 signed) and a linear
+weight w_k (CAR_WEIGHT, Q1.17 unsigned). The linear weights of the carriers
+enabled in the table that a pulse is built for are proportional to 2^lw_k and
+add up to exactly 2^17, so the composite pulse has a center of exactly 1.0.
+Every other carrier has a linear weight of zero. Reset sets every log weight
+and every linear weight to zero.
 
-In this release the weights change only through the normalization of a commit.
-The per-window weight update is not implemented, CAR_EVM reads zero, and
-FLAGS.MISSING_REPORT, FLAGS.ZERO_POWER and FLAGS.QUIET_WINDOW are never set.
+Once per window the block estimates the EVM that the cancellation pulses gave
+each carrier, moves the log weights so that the ratios of EVM to budget become
+equal, normalizes the weights and builds the next pulse from them. A commit
+places the log weights for the committed table and then normalizes them in the
+same way. Every quantity below is an integer. The shift x >> n is arithmetic
+and rounds toward minus infinity, div(x, n) is x / n truncated toward zero with
+div(x, 0) = 0, and clamp(x) = min(max(x, FLOOR), CEILING) with FAIR_FLOOR and
+FAIR_CEILING read as signed Q5.11 values, so the ceiling wins when the floor
+is above it.
+
+Window measurement
+==================
+
+Correction sum and length
+-------------------------
+
+Every started pulse carries the squared magnitude of its correction, a 26-bit
+value with LSB 2^-20, tagged with the window of its peak. The correction sum
+S of a window is the sum of these values over all pulses of that window in all
+iterations. It is held in 48 bits and saturates at 2^48 - 1. The length L of a
+window is its number of beats at the pipeline input, saturated at 2^24 - 1.
+
+A window ends at the start of the next window. Let t be that window start and
+e the cycle of the enable number D_S after it, with the enable of t counted as
+number 0. S and L of the ended window are complete in cycle e + 3 and known
+from cycle e + 4. Because S is counted in enables, backpressure can delay it
+but never change it.
+
+A window is measured when its context has a valid bank and its enable bit set.
+Windows that are not measured change no weight, no estimate and no flag of
+this section.
+
+Bank records
+------------
+
+Every pass records, for each carrier, the enable bit, the linear weight,
+SLOT_ENERGY of the carrier's slot and the budget. The enable bit, slot and
+budget come from the table that the pass builds from, which is the committed
+table while a commit is pending and the table in force otherwise. The weight
+is CAR_WEIGHT in the cycle in which the pass starts. When S of a measured
+window is taken, the record of the bank that the window used is copied, and
+the update of that window uses the copy. Below, w_k, E_k and B_k are the
+weight, energy and budget of this copy.
+
+Power reports
+=============
+
+Beats and reports
+-----------------
+
+``s_pwr_tready`` is high in every cycle outside reset. A beat whose carrier
+index is below the number of carriers of the build writes ``s_pwr_tdata`` to
+CAR_POWER of that carrier, which shows the new value from the cycle after the
+transfer. A beat with a higher index (possible only in the small build) changes
+no power and sets FLAGS.SIDEBAND_INDEX.
+
+A report is the sequence of beats up to and including a beat with
+``s_pwr_tlast`` set. It can have any number of beats in any order. Its powers
+P_k are the values of CAR_POWER after its last beat, so a carrier without a
+beat in the report keeps its previous power. The combiner should send a beat
+for every carrier of the build that carries signal, including a carrier that a
+later commit will enable, because a commit places a new carrier from its
+reported power.
+
+Report of a window
+------------------
+
+Reports are matched to windows by the cycle of their last beat. For a window
+that ends at the window start t, and with t0 the window start before t, the
+report of the window is the first report whose last beat is transferred after
+cycle t0 + 1024 and no later than cycle t + 1024. For the first window after
+reset the interval starts at the reset. Further reports in that interval update
+CAR_POWER only. The rule also covers a report that the combiner sends while the
+first beat of the next window still waits at the input.
+
+The report is decided in the cycle after its last beat. When no report comes
+in time, the report is missing, which is decided in cycle t + 1025. Updates and
+commits read the powers of the latest report that was taken as the report of a
+window, in the cycle in which they start, and they read zero for every carrier
+before the first such report. With one report per window this is the report of
+the window being updated.
+
+Logarithm
+=========
+
+The base-2 logarithm lg(x) of an unsigned integer x of up to 48 bits has LSB
+2^-16 and is computed as follows.
+
+1. n is the position of the most significant one of x, and lg(0) = 0.
+2. The mantissa is m = x << (17 - n) for n below 17 and m = x >> (n - 17)
+   otherwise, so that 2^17 <= m < 2^18.
+3. For j from 1 to 16 the square q = m m is formed. When q >= 2^35, bit j of
+   the fraction is one and m = q >> 18. Otherwise bit j is zero and
+   m = q >> 17.
+4. lg(x) = 2^16 n + f, where f has bit j of the fraction at weight 2^(16-j).
+
+The result is never above the exact logarithm and at most 2.4 LSB below it,
+because every step truncates.
+
+Weight update
+=============
+
+Start and events
+----------------
+
+The update of a measured window is decided in the first cycle d in which S is
+known and the report of the window is decided. In cycle d + 1 one of the
+following events is signalled, and the FLAGS bit is set from cycle d + 2.
+
+* MISSING_REPORT when the report is missing.
+* QUIET_WINDOW when the report is present and S = 0.
+* ZERO_POWER when the report is present and a carrier enabled in the table in
+  force has P_k = 0. This event can come with QUIET_WINDOW or with an update.
+
+A missing report or S = 0 holds every estimate and every weight. Otherwise the
+update starts in the first cycle u from d + 1 on in which no commit request is
+made and no update, commit or normalization is running. An update that has not
+started when the next window starts is dropped.
+
+Estimate
+--------
+
+An estimate is made for the measured carriers, which are enabled in the record
+and have w_k, E_k and P_k all nonzero. With lambda = 1 in the large build and
+lambda = 0 in the small build, the estimate and the EVM-to-budget ratio of a
+measured carrier are
+
+  X     = lg(S) - lg(L) - 2^16 (40 + lambda),
+  V_k   = X + 2 lg(w_k) + lg(E_k) - lg(P_k),
+  rho_k = V_k - 2 lg(B_k) + 2^16 32.
+
+V_k is log2 of EVM_k^2 = S w_k^2 E_k / (L P_k) with LSB 2^-16, where the
+length is counted in samples and the constants remove the scalings of S, w,
+E, P and the lanes. rho_k is log2 of EVM_k^2 / B_k^2. CAR_EVM of every
+measured carrier becomes sat16((V_k + 128) >> 8), where sat16 limits to the
+range -32768 to 32767. CAR_EVM of the other carriers is kept. The estimates
+are written even while a commit is pending.
+
+Controller
+----------
+
+The carriers in use are the measured carriers that are enabled in the table in
+force and have B_k nonzero. With n carriers in use, no commit pending and n of
+at least 2, the log weights of the carriers in use move as follows, with mu
+the value of FAIR_STEP.
+
+1. h and l are the largest and smallest rho_k, and the midpoint is
+   mid = (h + l) >> 1.
+2. For each carrier in use, e_k = (rho_k - mid) >> 5 limited to the range
+   -131072 to 131071, and the move is v_k = -((mu e_k + 2^15) >> 16), with
+   LSB 2^-11.
+3. The mean move is vbar = div(sum of v_k, n).
+4. The trial log weight is t_k = clamp(lw_k + v_k - vbar).
+5. The recentring shift is s = div(sum of lw_k - sum of t_k, n), with both
+   sums over the carriers in use.
+6. The new log weight is lw_k = clamp(t_k + s).
+
+Every other carrier keeps its log weight. The weights are then normalized over
+the carriers enabled in the table in force, and a pass builds the next pulse
+from that table. With fewer than two carriers in use, or while a commit is
+pending, the update only writes the estimates. A carrier that reports zero
+power is never in use, so it keeps its weight, and with one carrier in use its
+log weight cannot move. With a single enabled carrier the normalization gives
+it a weight of exactly 1.0.
+
+Without a clamp, step 3 keeps the mean log weight of the carriers in use to
+within one LSB, and s of step 5 is zero. When the first clamp holds a carrier
+at a bound, s spreads what the clamp removed over all carriers in use, and the
+second clamp keeps every log weight within the bounds. The mean is then
+restored to within one LSB unless the shift pushes a carrier past a bound
+again, which can only happen while a carrier sits at a bound. Log weights start
+at zero and every commit keeps their mean, so with the reset values of
+FAIR_FLOOR and FAIR_CEILING the clamps act only when the weights of two
+carriers in use must differ by more than a factor of 256.
+
+Commit
+======
+
+Placement
+---------
+
+A commit request places the log weights for the committed table before it
+normalizes them. A placed carrier starts near the log weight that makes its
+EVM-to-budget ratio equal to that of the others, so a change of budget or
+prototype, or a new carrier, keeps the ratios balanced across the swap.
+
+For a table T (the table in force or the committed table), B_k^T is the budget
+of carrier k and E_k^T is SLOT_ENERGY of its slot. With P_k from the latest
+report, the target of carrier k is
+
+  g_k^T = 2 lg(B_k^T) + lg(P_k) - lg(E_k^T),
+
+which is log2(B_k^T sqrt(P_k / E_k^T)) with LSB 2^-17. A log weight times 64
+has the same LSB. The carriers in use for the placement are those enabled in
+the table in force with B_k, E_k and P_k nonzero, and there are n_U of them.
+The placement takes the following steps.
+
+1. A carrier enabled in both tables is retained and takes
+   x_k = 64 lw_k + g_k^C - g_k^A, where C stands for the committed table and A
+   for the table in force. P_k cancels in this difference. When any of
+   B_k^A, E_k^A, B_k^C and E_k^C is zero, x_k = 64 lw_k.
+2. A carrier enabled only in the committed table, with B_k^C, E_k^C and P_k
+   nonzero, is seeded when n_U is at least 1. It takes
+   x_k = r + g_k^C, with r = div(sum of (64 lw_j - g_j^A), n_U) over the
+   carriers in use.
+3. The retained and seeded carriers are placed, and there are n_F of them.
+   When the table in force has n_A >= 1 enabled carriers and n_F >= 1, the
+   shift is z = div(64 times the sum of lw_j over the n_A carriers, n_A) minus
+   div(sum of x_j over the placed carriers, n_F), and z = 0 otherwise.
+4. Every placed carrier takes lw_k = clamp((x_k + z + 32) >> 6).
+
+Every other carrier keeps its log weight until the normalization.
 
 Normalization
 -------------
 
-A commit normalizes the weights for the committed table in the five steps
-below. Every quantity is an integer, lw and the differences d have LSB 2^-11,
-and >> is a shift to the right.
+The normalization works on a set of carriers in use, which is the committed
+table for a commit and the table in force for an update, and a subset of
+placed carriers, which is every carrier in use for an update. Every quantity is
+an integer, and lw and the differences d have LSB 2^-11.
 
-1. Carriers enabled in the committed table but not in the table in force start
-   at the mean log weight of the carriers enabled in the table in force. The
-   mean is their sum divided by their count, truncated toward zero, and it is
-   zero when the table in force has no enabled carrier. The log weights of all
-   other carriers are kept.
+1. A carrier in use that is not placed takes the mean div(sum of lw_j, count)
+   over the placed carriers, which is zero when no carrier is placed. A commit
+   therefore starts a new carrier that it cannot seed at the mean log weight of
+   the placed carriers.
 2. M is the largest log weight of the carriers in use.
-3. For each carrier in use, d = M - lw_k, n = d >> 11 and f = d mod 2048. Start
-   with x = 131072. For i from 10 down to 0, wherever bit i of f is set,
+3. For each carrier in use, d = M - lw_k, q = d >> 11 and f = d mod 2048.
+   Start with x = 131072. For i from 10 down to 0, wherever bit i of f is set,
    x = (x K_i + 2^16) >> 17 with the constants K_i of the table below. The
-   carrier's share is e_k = x >> n, which is zero for n of 18 or more.
-4. S is the sum of e_k over the carriers in use, and R = floor(2^34 / S). The
-   carrier with the largest log weight has e_k = 2^17, so S lies between 2^17
+   carrier's share is e_k = x >> q, which is zero for q of 18 or more.
+4. T is the sum of e_k over the carriers in use, and R = floor(2^34 / T). The
+   carrier with the largest log weight has e_k = 2^17, so T lies between 2^17
    and 2^20.
 5. The reference carrier is the lowest-numbered carrier in use with d = 0. Every
    other carrier in use gets w_k = (e_k R + 2^16) >> 17, and the reference
    carrier gets 2^17 minus the sum of those weights.
 
-With one carrier in use its weight is exactly 2^17.
-
-The constants of step 3 are K_i = round(2^17 2^(-2^i / 2048)), as listed in the
-table below.
+Every carrier that is not in use gets a weight of zero, and a commit whose
+table has no enabled carrier sets every weight to zero and keeps every log
+weight. The constants of step 3 are K_i = round(2^17 2^(-2^i / 2048)), as
+listed in the table below.
 
 =====  ========
 i      K_i
@@ -63,37 +272,71 @@ i      K_i
 10     92682
 =====  ========
 
-Normalization timing
---------------------
+Timing
+======
 
-The normalization takes C_N = 27 K + 44 cycles for every number of carriers in
-use, with K the number of carriers of the build. C_N is 260 in the large build
-and 152 in the small build. For a CTRL write that sets CTRL.COMMIT in access
-cycle a, the new log weights and all linear weights appear in CAR_LOGW and
-CAR_WEIGHT together in cycle a + 2 + C_N, so a read whose access cycle is
-a + 3 + C_N or later returns them. A commit whose table has no enabled
-carrier sets every linear weight to zero in the same way. Such a commit can take
-effect before its normalization ends, and a commit written while a normalization
-is still running starts it over.
+The cycle counts of the loop are fixed for each build, whatever the number of
+enabled carriers, the data or the pipeline enable. They are given in the table
+below, with K the number of carriers of the build.
 
-Power reports
+============================================  ===========  =====  =====
+Interval                                      Formula      Large  Small
+============================================  ===========  =====  =====
+Enables from a window start to S, D_S         see below    405    340
+Update start to new CAR_EVM, C_E              42 + 81 K    690    366
+Update start to new weights, C_U              160 + 119 K  1112   636
+Commit request to new weights, C_N            155 + 136 K  1243   699
+============================================  ===========  =====  =====
+
+D_S is the number of enables from a beat at the pipeline input to its arrival
+at the correction output of the last iteration. For an update that starts in
+cycle u, CAR_EVM shows the new estimates from cycle u + C_E. An update that
+moves the log weights sets STATUS.BUILDING from cycle u + 1, shows its log
+weights and linear weights in CAR_LOGW and CAR_WEIGHT from cycle u + C_U, and
+then builds the pulse in the same way as a commit. For a CTRL write that sets
+CTRL.COMMIT in access cycle a, the commit request is made in cycle a + 2, and
+the placed log weights and all linear weights appear together in cycle
+a + 2 + C_N. A commit whose table has no enabled carrier sets every weight to
+zero in the same cycle.
+
+A commit request abandons any update, placement or normalization in progress,
+and a commit placement then starts over. An abandoned update changes no
+estimate when the request comes before cycle u + C_E, and no weight when it
+comes before cycle u + C_U. When the report comes within 1024 cycles of the
+window start, the pulse of the update is complete before the next window
+start, even under backpressure, unless a commit intervenes.
+
+Loop dynamics
 =============
 
-``s_pwr_tready`` is high in every cycle outside reset. A beat whose carrier
-index is below the number of carriers of the build writes ``s_pwr_tdata`` to
-CAR_POWER of that carrier, which holds the new value from the cycle after the
-transfer. A beat with a higher index (possible only in the small build) changes
-no power and sets FLAGS.SIDEBAND_INDEX. ``s_pwr_tlast`` has no effect in this
-release.
+S and L are common to all carriers, so they cancel in rho_k - mid, and the
+balance that the loop reaches depends only on the weights, energies, powers
+and budgets. Near that balance rho_k - mid changes by 2 for every unit of log
+weight. The pulse built from the update of window n is first used in window
+n + 2, so a deviation of the log weights obeys x(n + 1) = x(n) - 2 mu x(n - 1).
+The reset value of FAIR_STEP, mu = 1/8, puts both roots of z^2 - z + 2 mu at
+0.5, which is the fastest response without overshoot. A larger step overshoots
+with roots of magnitude sqrt(2 mu), and a step of 1/2 or more is unstable.
+With the reset value, four carriers with powers spanning 10 dB and budgets
+spanning 2:1 start from equal weights with a spread of up to 5.3 in rho, and
+the recursion brings it below 0.4, which is a ratio of 1.15 in EVM to budget,
+within eight windows of the first measured window.
 
 Prototype energy
 ================
 
-SLOT_ENERGY of a slot holds the energy of one phase of its prototype at the
-sample rate, which is half the energy of the whole prototype at twice the rate.
-With p(0) = 1 and p(-v) = p(v),
+SLOT_ENERGY of a slot holds the in-band energy of one phase of its prototype
+at the sample rate, for the occupied bandwidth B of the carrier that uses the
+slot. With Fs the sample rate, p(0) = 1, p(-v) = p(v) and the coefficients p(v)
+as stored in Q1.15,
 
-  E = round( 2^16 (1/2) sum over u = -255 to 255 of p(u)^2 ),
+  E = round( 2^16 (1/2) sum over u and v from -255 to 255 of p(u) p(v) beta sinc(beta (u - v)) ),
 
-with the coefficients p(v) as stored in Q1.15. The per-window weight update
-uses E.
+where beta = B / (2 Fs) and sinc(x) = sin(pi x) / (pi x). This is half of the
+energy of the prototype at twice the sample rate within the band from -B/2 to
+B/2, which is the part of a pulse that lands on the carrier's subcarriers. The
+block uses the register value as written. With beta = 1 the sum gives the whole
+energy of one phase instead, which makes the estimate of a narrow carrier high
+by the ratio of whole to in-band energy (about 0.3 dB for a 20 MHz carrier in
+the large build) and biases the balance between carriers of different widths
+by the same ratio.

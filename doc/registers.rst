@@ -192,7 +192,7 @@ A window start and a register read            The read returns the value of its 
 
 A commit whose CTRL write has its access cycle in cycle a is seen by every
 window start in cycle a + 2 or later, and by none before. A window start shows
-in CTRL, STATUS, FLAGS and the ACT_ registers to reads whose setup cycle is
+in CTRL, STATUS, FLAGS and the ``ACT_`` registers to reads whose setup cycle is
 the cycle after the window start or later. A publication of statistics shows
 to reads whose setup cycle is the cycle after the pipeline step that makes it
 or later, and a STATS_CLEAR write whose access cycle is that pipeline step

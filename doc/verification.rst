@@ -34,9 +34,9 @@ hardest to reach from the top. The detection testbench checks the peak rule
 against an independent implementation, and the correction testbench checks
 the correction against double precision over the whole input range.
 
-********
+*********
 Test list
-********
+*********
 
 The tests are listed in the table below. Each runs in both builds on a fixed
 seed, and each can be run alone with ``make test_large TESTS=name`` or
@@ -59,6 +59,16 @@ regs               Reset values, access types and every error response
 recommit           A second commit write while a complete pulse waits
 papr               Output PAPR at the 1e-4 point on the 4x-interpolated output
 fairness           EVM-to-budget spread and EVM estimate against measured EVM
+papr_full          PAPR target on carriers filling the band, with no drop
+accuracy           Error against the double model on carriers filling the band
+burst_all          Generator exhaustion in every iteration, drops per window
+straddle           Peaks closer than the guard across lane and beat edges
+reuse_stall        Generator reuse across a bank swap, build under backpressure
+proto_reads        PROTO_DATA reads through a pass, build timing to the cycle
+latency_all        Latency across resets, swaps, an overrun, stalls and gaps
+empty_commit       Commit of a table with no enabled carrier, then a later one
+stats_windows      Statistics of consecutive windows with peaks at their ends
+edge_cycles        Register visibility of window starts, publications and clears
 =================  ==============================================================
 
 ************

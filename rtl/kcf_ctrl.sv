@@ -61,6 +61,7 @@ module kcf_ctrl #(
   logic                                       weights_done;
   logic                                       pass_start;
   logic                                       pass_bank;
+  logic                                       update_request;
   logic [1:0]                                 busy_q;
   logic                                       bank_free;
 
@@ -124,6 +125,7 @@ module kcf_ctrl #(
       .clk           (clk),
       .rst_n         (rst_n),
       .commit_request(commit_request),
+      .update_request(update_request),
       .commit_open   (commit_open),
       .shadow_empty  (shadow_empty),
       .table_active  (table_active),
@@ -151,9 +153,15 @@ module kcf_ctrl #(
   ) u_fair (
       .clk               (clk),
       .rst_n             (rst_n),
+      .en                (en),
+      .in_win            (in_win),
+      .window_start      (window_start),
+      .ctx               (ctx),
       .commit_request    (commit_request),
+      .commit_open       (commit_open),
       .table_active      (table_active),
       .table_shadow      (table_shadow),
+      .update_request    (update_request),
       .weights_done      (weights_done),
       .pass_start        (pass_start),
       .pass_bank         (pass_bank),

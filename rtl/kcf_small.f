@@ -24,6 +24,9 @@ rtl/kcf_iteration.sv
 rtl/kcf_window.sv
 rtl/kcf_synth_dp.sv
 rtl/kcf_synth.sv
+rtl/kcf_fair_log.sv
+rtl/kcf_fair_div.sv
+rtl/kcf_fair_loop.sv
 rtl/kcf_fair_math.sv
 rtl/kcf_fair.sv
 rtl/kcf_ctrl.sv

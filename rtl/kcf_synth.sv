@@ -9,6 +9,7 @@ module kcf_synth #(
     input logic clk,
     input logic rst_n,
     input logic commit_request,
+    input logic update_request,
     input logic commit_open,
     input logic shadow_empty,
     input kcf_pkg::kcf_carrier_t [CFG.carriers-1:0] table_active,
@@ -66,13 +67,15 @@ module kcf_synth #(
   logic         flush;
 
   assign abandon    = window_start && (state_q inside {BUILD_BANK, BUILD_RUN, BUILD_DRAIN});
-  assign flush      = commit_request || abandon;
+  assign flush      = commit_request || update_request || abandon;
   assign pass_start = !flush && (state_q == BUILD_BANK) && bank_free;
 
   always_comb begin
     state_d = state_q;
     if (commit_request) begin
       state_d = shadow_empty ? BUILD_IDLE : BUILD_WEIGHTS;
+    end else if (update_request) begin
+      state_d = BUILD_WEIGHTS;
     end else if (window_take) begin
       state_d = BUILD_IDLE;
     end else if (abandon) begin

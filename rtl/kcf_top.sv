@@ -371,6 +371,10 @@ module kcf_top #(
   a_enable_needs_input :
   assert property (@(posedge clk) disable iff (!rst_n_sync) en |-> in_valid);
 
+  // Sideband ready whenever out of reset
+  a_power_ready :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) s_pwr_tready);
+
   a_quiet_in_reset :
   assert property (@(posedge clk)
     !rst_n_sync |-> !s_axis_tready && !s_pwr_tready && !pready && !m_axis_tvalid);

@@ -1,0 +1,183 @@
+..
+   ============================================================================
+   synthesis.rst
+   Synthesis and static timing in ASAP7
+   ============================================================================
+
+###############################
+Kohima-CFR Synthesis and Timing
+###############################
+
+.. sectnum::
+
+****
+Flow
+****
+
+The block is synthesized with Yosys and timed with OpenSTA in the ASAP7 PDK,
+at the slow corner and before placement. ``make synth`` runs both steps on the
+large build with ``kcf_top`` as the top module. The target fails if either tool
+fails or if the report lacks one of its sections. It is not part of CI.
+
+Yosys reads the file list of the build through its slang frontend with
+``SYNTHESIS`` defined, so the assertions are left out. The two RAM wrappers are
+replaced by their macro views in ``syn/``, and the macros enter as black boxes
+from their liberty files. The design is flattened, multipliers are Booth
+encoded and the flops are mapped to the sequential library. ABC then maps the
+logic with a delay target of 1900 ps, which leaves room for the clock-to-output
+and setup time of a flop, and buffers and sizes the nets it sees. The run stops
+if a memory with a write port and more than 4,096 bits would be built from
+flops. Constant tables have no write port and are built from logic.
+
+OpenSTA reads the same libraries, the netlist and ``syn/kcf.sdc``. Its report
+gives the run time and memory of the synthesis, the setup summary, the ten
+worst endpoints, the failing endpoints grouped by unit and register, and the
+cell count and area by cell type. Every flop is named after the signal it
+holds with the suffix ``_reg``. A flop that drives several named nets takes the
+name of one of them, which can be a net of another unit.
+
+Targets
+=======
+
+The make targets of the flow are listed in the table below.
+
+===============  ==============================================================
+Target           Run
+===============  ==============================================================
+``synth``        The build ``SYN_BUILD`` (default large) with the top
+                 ``SYN_TOP`` (default ``kcf_top``), written to ``SYN_OUT``
+                 (default ``build/syn``)
+``synth-units``  ``kcf_detect``, ``kcf_alloc``, ``kcf_excess``, ``kcf_cpg``,
+                 ``kcf_cancel``, ``kcf_ctrl`` and ``kcf_regs`` each as the top,
+                 written to ``build/syn/units/<build>/<unit>``
+===============  ==============================================================
+
+A unit run uses the same constraints as the block, so the ports of the unit get
+the input and output delays of the block ports. Its port paths are therefore
+only an estimate of the paths that the unit has inside the block.
+
+Outputs
+=======
+
+Every run writes the files in the table below to its output directory.
+
+=================  ============================================================
+File               Contents
+=================  ============================================================
+``<top>.v``        Netlist of standard cells and macros
+``<top>.stat``     Cell statistics from Yosys
+``yosys.log``      Synthesis log, with every memory and constant table found
+``yosys.time``     Wall time and peak memory of the synthesis
+``report.txt``     Timing and area report
+``paths.txt``      The ten worst paths in full
+``sta.log``        OpenSTA log
+=================  ============================================================
+
+The liberty files are expanded from the PDK into ``build/syn/lib`` when they
+are first needed.
+
+*********************
+Libraries and Corner
+*********************
+
+The standard cells are the RVT libraries of the slow corner (SS, 0.63 V,
+100 C, NLDM): AO, INVBUF, OA, SIMPLE and SEQ. Cells with ``x1p`` or ``xp`` in
+their names, scan flops and clock gates are not used. Flops with an
+asynchronous reset or set map to ``DFFASRHQNx1`` and the others to
+``DFFHQx4``. The macro liberty files have one corner (TT, 0.7 V, 25 C) with
+fixed delays, so a macro has the same timing in every analysis.
+
+********
+Memories
+********
+
+Each macro view tiles the depth and width of its wrapper with one macro type
+and selects the read row with the registered row address. The memories of both
+builds map as given in the table below.
+
+================  =============  ===========  ====================  =====  =====
+Memory            Unit           Words x bits Macro                 Large  Small
+================  =============  ===========  ====================  =====  =====
+Pulse memories    kcf_cpg_gen    256 x 32     fakeram7_256x32       96     48
+Prototype memory  kcf_synth      2048 x 32,   fakeram7_256x32       8      4
+                                 1024 x 32
+Delay lines       kcf_delay      128 x 64     fakeregfile_128x64    6      2
+================  =============  ===========  ====================  =====  =====
+
+The large build thus has 104 one-port macros and 6 register files, and the
+small build 52 and 2. Eight 256 x 32 macros hold the prototype memory of the
+large build in 2,752 um2, against 3,354 um2 for one 2048 x 39 macro. The only
+arrays left in flops are the two 152-bit accumulators of the pulse synthesis
+datapath.
+
+Read data hold
+==============
+
+A wrapper holds its read data while the port is idle, but the macro liberty
+files do not state what the macro output does then. Each macro view therefore
+registers whether the last cycle was a read, keeps the last read word in a
+register, and returns that word after any cycle that was not a read. This
+costs one register of the wrapper width per instance. These registers have no
+reset because the wrapper has none. They are defined after the first clock
+edge, because the enables that load them come from reset state.
+
+Note that the Verilog models of the platform do not fit a gate-level
+simulation of this netlist. The ``fakeram7`` models OR the write data into the
+stored word and drive X while ``ce_in`` is low, and ``fakeregfile_128x64.v``
+has the pins of a one-port memory while its liberty file has separate read and
+write ports. Such a simulation needs its own macro models.
+
+***********
+Constraints
+***********
+
+All times are in picoseconds and loads in femtofarads. The constraints of
+``syn/kcf.sdc`` are given in the table below.
+
+=====================  ===========================  ===========================
+Constraint             Objects                      Value
+=====================  ===========================  ===========================
+Clock                  ``clk``                      Period 2034 (491.52 MHz)
+Input delay, max       Every input except ``clk``   500
+Input delay, min       Every input except ``clk``   50
+Output delay, max      Every output                 500
+Output delay, min      Every output                 -20
+Driving cell           Every input except ``clk``   ``BUFx2_ASAP7_75t_R``
+Load                   Every output                 2.0
+=====================  ===========================  ===========================
+
+The minimum output delay of -20 ps stands for a 20 ps hold time at the
+receiving flop. The clock is ideal, because there is no clock tree before
+placement.
+
+Exceptions
+==========
+
+The exceptions of the table below all apply to the reset. The reset tree is not
+buffered before placement, so its delays would be meaningless, and only data
+pins are timed here.
+
+===================================================  ==========================
+Exception                                            Paths removed
+===================================================  ==========================
+``set_false_path -from rst_n``                       From the reset port
+``set_false_path -to`` every ``RESETN`` and ``SETN``  Recovery and removal checks
+``set_false_path -through`` the nets on those pins   Data paths through the
+                                                     reset net (stream ready)
+===================================================  ==========================
+
+*******
+Results
+*******
+
+RESULTS
+
+**************
+What Was Not Run
+**************
+
+No placement, clock tree synthesis, routing or parasitic extraction was run,
+so every wire has zero load and the clock is ideal. Hold was checked with the
+ideal clock only, and the fast corner was not analyzed. The netlist was not
+simulated. The small build was synthesized as units only (``kcf_cancel`` and
+``kcf_ctrl``), to check its memory mapping.

@@ -1,0 +1,698 @@
+// =============================================================================
+// tb_kcf_fair.cpp
+// Weight loop against a cycle model of its specification
+// =============================================================================
+
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vkcf_fair.h"
+#include "fair_ref.h"
+#include "verilated.h"
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// Build constants
+// -----------------------------------------------------------------------------
+
+#ifdef KCF_BUILD_SMALL
+constexpr int kCarriers = 4;
+constexpr int kIterations = 2;
+constexpr int kLanes = 1;
+constexpr int kSlots = 8;
+constexpr int kLookahead = 33;
+constexpr int kPulsePre = 127;
+#else
+constexpr int kCarriers = 8;
+constexpr int kIterations = 3;
+constexpr int kLanes = 2;
+constexpr int kSlots = 16;
+constexpr int kLookahead = 17;
+constexpr int kPulsePre = 64;
+#endif
+
+constexpr int kDetectLat = 24 + kLookahead;
+constexpr int kStartLat = kDetectLat + 4 + 40;
+constexpr int kIterationLat = kStartLat + 8 + kPulsePre + 3;
+constexpr int kSumDelay = (kIterations - 1) * kIterationLat + kStartLat;
+constexpr int kDeadline = 1024;
+constexpr int kDivCycles = 36;
+constexpr int kEstimateCycles = 41 + 81 * kCarriers;
+constexpr int kUpdateLoop = 115 + 92 * kCarriers;
+constexpr int kCommitLoop = 110 + 109 * kCarriers;
+constexpr int kNormCycles = 27 * kCarriers + 44;
+constexpr uint64_t kSumMax = (uint64_t(1) << 48) - 1;
+
+constexpr int kCsqBits = 28;
+constexpr int kCtxBits = 26;
+constexpr int kCarrierBits = 53;
+
+// -----------------------------------------------------------------------------
+// Packed port access
+// -----------------------------------------------------------------------------
+
+template <class T>
+void put(T& port, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; b++) {
+    const T bit = T(1) << (lsb + b);
+    port = ((value >> b) & 1) ? (port | bit) : (port & ~bit);
+  }
+}
+
+template <std::size_t N>
+void put(VlWide<N>& port, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; b++) {
+    const int pos = lsb + b;
+    const uint32_t bit = 1u << (pos % 32);
+    port[pos / 32] = ((value >> b) & 1) ? (port[pos / 32] | bit) : (port[pos / 32] & ~bit);
+  }
+}
+
+template <class T>
+uint64_t get(const T& port, int lsb, int width) {
+  return (uint64_t(port) >> lsb) & ((width == 64) ? ~uint64_t(0) : ((uint64_t(1) << width) - 1));
+}
+
+template <std::size_t N>
+uint64_t get(const VlWide<N>& port, int lsb, int width) {
+  uint64_t value = 0;
+  for (int b = 0; b < width; b++) {
+    const int pos = lsb + b;
+    value |= uint64_t((port[pos / 32] >> (pos % 32)) & 1) << b;
+  }
+  return value;
+}
+
+struct CarrierEntry {
+  bool enable = false;
+  uint32_t slot = 0;
+  uint32_t budget = 0;
+  uint32_t offset = 0;
+};
+
+struct Context {
+  bool enable = false;
+  bool bank = false;
+  bool bank_valid = false;
+};
+
+// -----------------------------------------------------------------------------
+// Cycle model of the specification
+// -----------------------------------------------------------------------------
+
+struct Record {
+  std::vector<fairref::BankCarrier> carrier = std::vector<fairref::BankCarrier>(kCarriers);
+};
+
+struct Model {
+  // Visible results
+  std::vector<uint32_t> power = std::vector<uint32_t>(kCarriers, 0);
+  std::vector<int64_t> evm = std::vector<int64_t>(kCarriers, 0);
+  std::vector<int64_t> logw = std::vector<int64_t>(kCarriers, 0);
+  std::vector<uint32_t> weight = std::vector<uint32_t>(kCarriers, 0);
+  bool missing = false;
+  bool quiet = false;
+  bool zero = false;
+  bool sideband = false;
+
+  // Window tracking
+  uint64_t sum[2] = {0, 0};
+  uint32_t length[2] = {0, 0};
+  int track = kSumDelay + 1;
+  int ended = 0;
+  int64_t capture_at = -1;
+
+  // Measured window
+  bool measured = false;
+  uint64_t hold_sum = 0;
+  uint32_t hold_length = 0;
+  Record hold;
+  bool sum_ready = false;
+  Record bank[2];
+
+  // Reports
+  std::vector<uint32_t> snapshot = std::vector<uint32_t>(kCarriers, 0);
+  int since = kDeadline + 1;
+  bool after = true;
+  bool got = false;
+  bool closed = false;
+
+  // Programs
+  bool pending = false;
+  int64_t loop_end = -1;   // cycle of the last busy loop cycle
+  int64_t math_end = -1;   // cycle of the engine's result
+  int64_t evm_at = -1;
+  int64_t weight_at = -1;
+  std::vector<bool> evm_mask;
+  std::vector<int64_t> evm_next;
+  std::vector<int64_t> logw_next;
+  std::vector<uint32_t> weight_next;
+  uint64_t updates = 0;
+  uint64_t full_updates = 0;
+  uint64_t commits = 0;
+  uint64_t missing_count = 0;
+  uint64_t quiet_count = 0;
+  uint64_t zero_count = 0;
+};
+
+struct Inputs {
+  bool en = false;
+  bool window_start = false;
+  int in_win = 0;
+  bool csq_valid[kIterations] = {};
+  int csq_win[kIterations] = {};
+  uint32_t csq[kIterations] = {};
+  bool pwr_valid = false;
+  bool pwr_last = false;
+  int pwr_carrier = 0;
+  uint32_t pwr_power = 0;
+  bool commit_request = false;
+  bool commit_open = false;
+  bool pass_start = false;
+  int pass_bank = 0;
+  Context ctx[2];
+  std::vector<CarrierEntry> active = std::vector<CarrierEntry>(kCarriers);
+  std::vector<CarrierEntry> shadow = std::vector<CarrierEntry>(kCarriers);
+  std::vector<uint32_t> energy = std::vector<uint32_t>(kSlots, 0);
+  fairref::Controls controls;
+};
+
+fairref::BankCarrier bank_entry(const CarrierEntry& entry, uint32_t weight,
+                                const std::vector<uint32_t>& energy) {
+  return {entry.enable, weight, energy[entry.slot % kSlots], entry.budget};
+}
+
+// One clock edge of the model, with the inputs of the cycle before it
+void model_edge(Model& m, const Inputs& in, int64_t cycle, bool& update_request) {
+  update_request = false;
+
+  // Program results that land in this cycle
+  bool engine_take = false;
+  if (m.math_end == cycle && !in.commit_request) engine_take = true;
+  const bool evm_take = (m.evm_at == cycle) && !in.commit_request;
+  if (in.commit_request) {
+    m.evm_at = -1;
+    m.math_end = -1;
+    m.weight_at = -1;
+  }
+
+  // Correction sums and lengths
+  bool capture = (m.capture_at == cycle);
+  if (in.en) {
+    for (int i = 0; i < kIterations; i++) {
+      if (in.csq_valid[i]) m.sum[in.csq_win[i]] = std::min(kSumMax, m.sum[in.csq_win[i]] + in.csq[i]);
+    }
+  }
+
+  // Report handling
+  const bool take_index = in.pwr_valid && in.pwr_carrier < kCarriers;
+  std::vector<uint32_t> power_next = m.power;
+  if (take_index) power_next[in.pwr_carrier] = in.pwr_power;
+  const bool report_end = in.pwr_valid && in.pwr_last;
+  const bool deadline = (m.since == kDeadline);
+
+  // Decision and start, from the state before the edge
+  const bool decided = m.after || m.got;
+  const bool present = m.after ? m.closed : m.got;
+  const bool pair = m.sum_ready && decided;
+  bool zero_power = false;
+  for (int k = 0; k < kCarriers; k++) {
+    if (in.active[k].enable && m.snapshot[k] == 0) zero_power = true;
+  }
+  const bool loop_busy = m.loop_end >= cycle;
+  const bool math_live = m.math_end >= cycle;
+  const bool start_update = m.pending && !loop_busy && !math_live && !in.commit_request;
+
+  const bool new_missing = pair && m.measured && !present;
+  const bool new_quiet = pair && m.measured && present && m.hold_sum == 0;
+  const bool new_zero = pair && m.measured && present && zero_power;
+
+  if (start_update) {
+    fairref::UpdateIn u;
+    u.correction = m.hold_sum;
+    u.beats = m.hold_length;
+    u.lanes = kLanes;
+    u.bank = m.hold.carrier;
+    u.power = m.snapshot;
+    u.in_force.resize(kCarriers);
+    for (int k = 0; k < kCarriers; k++) u.in_force[k] = in.active[k].enable;
+    u.controls = in.controls;
+    u.commit_pending = in.commit_open;
+    u.logw = m.logw;
+    const fairref::UpdateOut out = fairref::update(u);
+    m.evm_mask = out.measured;
+    m.evm_next = out.evm;
+    m.evm_at = cycle + kEstimateCycles;
+    m.updates++;
+    if (out.full) {
+      update_request = true;
+      m.full_updates++;
+      m.loop_end = cycle + kUpdateLoop;
+      m.math_end = m.loop_end + kNormCycles;
+      m.logw_next = out.logw;
+      m.weight_next = out.weight;
+    } else {
+      m.loop_end = cycle + kEstimateCycles + 1;
+    }
+  }
+  if (in.commit_request) {
+    fairref::CommitIn c;
+    c.in_force.resize(kCarriers);
+    c.committed.resize(kCarriers);
+    for (int k = 0; k < kCarriers; k++) {
+      c.in_force[k] = {in.active[k].enable, in.active[k].budget, in.energy[in.active[k].slot % kSlots]};
+      c.committed[k] = {in.shadow[k].enable, in.shadow[k].budget, in.energy[in.shadow[k].slot % kSlots]};
+    }
+    c.power = m.snapshot;
+    c.controls = in.controls;
+    c.logw = m.logw;
+    const fairref::CommitOut out = fairref::commit(c);
+    m.loop_end = cycle + kCommitLoop;
+    m.math_end = m.loop_end + kNormCycles;
+    m.logw_next = out.logw;
+    m.weight_next = out.weight;
+    m.commits++;
+  }
+
+  // Registered state
+  if (evm_take) {
+    for (int k = 0; k < kCarriers; k++) {
+      if (m.evm_mask[k]) m.evm[k] = m.evm_next[k];
+    }
+  }
+  if (engine_take) {
+    m.logw = m.logw_next;
+    m.weight = m.weight_next;
+  }
+
+  m.missing = new_missing;
+  m.quiet = new_quiet;
+  m.zero = new_zero;
+  m.missing_count += new_missing;
+  m.quiet_count += new_quiet;
+  m.zero_count += new_zero;
+  m.sideband = in.pwr_valid && !take_index;
+
+  if (report_end && !m.got) m.snapshot = power_next;
+  m.power = power_next;
+  if (deadline) {
+    m.closed = m.got || report_end;
+    m.got = false;
+  } else if (report_end) {
+    m.got = true;
+  }
+
+  if (capture) {
+    const Context& ctx = in.ctx[m.ended];
+    m.measured = ctx.bank_valid && ctx.enable;
+    m.hold_sum = m.sum[m.ended];
+    m.hold_length = m.length[m.ended];
+    m.hold = m.bank[ctx.bank];
+    m.sum[m.ended] = 0;
+  }
+  if (in.en && in.window_start) {
+    m.sum_ready = false;
+  } else if (capture) {
+    m.sum_ready = true;
+  } else if (pair) {
+    m.sum_ready = false;
+  }
+  if (in.en && in.window_start) {
+    m.pending = false;
+  } else if (pair && m.measured && present && m.hold_sum != 0) {
+    m.pending = true;
+  } else if (start_update) {
+    m.pending = false;
+  }
+
+  if (in.pass_start) {
+    for (int k = 0; k < kCarriers; k++) {
+      const CarrierEntry& entry = in.commit_open ? in.shadow[k] : in.active[k];
+      m.bank[in.pass_bank].carrier[k] = bank_entry(entry, m.weight[k], in.energy);
+    }
+  }
+
+  if (in.en && in.window_start) {
+    m.since = 1;
+    m.after = false;
+  } else {
+    if (m.since <= kDeadline) m.since++;
+    if (deadline) m.after = true;
+  }
+
+  if (in.en) {
+    if (in.window_start) {
+      m.track = 1;
+      m.ended = 1 - in.in_win;
+      m.length[in.in_win] = 1;
+    } else {
+      if (m.track == kSumDelay) m.capture_at = cycle + 3;
+      if (m.track <= kSumDelay) m.track++;
+      if (m.length[in.in_win] != 0xFFFFFF) m.length[in.in_win]++;
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Stimulus
+// -----------------------------------------------------------------------------
+
+struct Report {
+  int64_t at;
+  std::vector<std::pair<int, uint32_t>> beats;
+};
+
+struct Bench {
+  Vkcf_fair top;
+  Model model;
+  Inputs in;
+  std::mt19937_64 rng;
+  int64_t cycle = 0;
+  int failures = 0;
+
+  // Window and pulse state seen by the unit
+  int64_t beat = 0;
+  int64_t next_marker = 0;
+  int win = 0;
+  bool active_bank = false;
+  bool ctl_enable = true;
+  bool silent = false;
+  std::vector<int> beat_win;  // window parity of every beat
+  std::vector<bool> beat_live;
+
+  // Pulse build emulation
+  enum class Build { Idle, Weights, Bank, Run, Ready } build = Build::Idle;
+  int64_t build_at = 0;
+  bool commit_pending = false;
+  std::deque<Report> reports;
+  std::vector<std::pair<int, uint32_t>> report_beats;
+  int64_t window_count = 0;
+
+  explicit Bench(uint64_t seed) : rng(seed) {}
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
+  int64_t range(int64_t lo, int64_t hi) {
+    return std::uniform_int_distribution<int64_t>(lo, hi)(rng);
+  }
+
+  void fail(const std::string& what) {
+    if (failures < 20) std::printf("cycle %lld: %s\n", (long long)cycle, what.c_str());
+    failures++;
+  }
+
+  void drive() {
+    top.en = in.en;
+    top.in_win = in.in_win;
+    top.window_start = in.window_start;
+    top.ctx = 0;
+    for (int p = 0; p < 2; p++) {
+      put(top.ctx, p * kCtxBits + 0, 1, in.ctx[p].bank_valid);
+      put(top.ctx, p * kCtxBits + 1, 1, in.ctx[p].bank);
+      put(top.ctx, p * kCtxBits + 25, 1, in.ctx[p].enable);
+    }
+    top.commit_request = in.commit_request;
+    top.commit_open = in.commit_open;
+    for (int k = 0; k < kCarriers; k++) {
+      const CarrierEntry* tables[2] = {&in.active[k], &in.shadow[k]};
+      for (int t = 0; t < 2; t++) {
+        const CarrierEntry& e = *tables[t];
+        auto& port = t == 0 ? top.table_active : top.table_shadow;
+        put(port, k * kCarrierBits + 0, 32, e.offset);
+        put(port, k * kCarrierBits + 32, 16, e.budget);
+        put(port, k * kCarrierBits + 48, 4, e.slot);
+        put(port, k * kCarrierBits + 52, 1, e.enable);
+      }
+    }
+    top.pass_start = in.pass_start;
+    top.pass_bank = in.pass_bank;
+    for (int i = 0; i < kIterations; i++) {
+      put(top.csq, i * kCsqBits, 26, in.csq[i]);
+      put(top.csq, i * kCsqBits + 26, 1, uint64_t(in.csq_win[i]));
+      put(top.csq, i * kCsqBits + 27, 1, in.csq_valid[i]);
+    }
+    put(top.fairctl, 0, 16, in.controls.step);
+    put(top.fairctl, 16, 16, uint64_t(in.controls.ceiling_lw) & 0xFFFF);
+    put(top.fairctl, 32, 16, uint64_t(in.controls.floor_lw) & 0xFFFF);
+    for (int s = 0; s < kSlots; s++) put(top.slot_energy, s * 24, 24, in.energy[s]);
+    top.pwr_valid = in.pwr_valid;
+    top.pwr = 0;
+    put(top.pwr, 0, 32, in.pwr_power);
+    put(top.pwr, 32, 3, uint64_t(in.pwr_carrier));
+    put(top.pwr, 35, 1, in.pwr_last);
+  }
+
+  void compare() {
+    for (int k = 0; k < kCarriers; k++) {
+      if (get(top.car_power, 32 * k, 32) != model.power[k]) fail("car_power " + std::to_string(k));
+      const int64_t evm = int16_t(get(top.car_evm, 16 * k, 16));
+      if (evm != model.evm[k]) {
+        fail("car_evm " + std::to_string(k) + " " + std::to_string(evm) + " expected " +
+             std::to_string(model.evm[k]));
+      }
+      const int64_t logw = int16_t(get(top.car_logw, 16 * k, 16));
+      if (logw != model.logw[k]) {
+        fail("car_logw " + std::to_string(k) + " " + std::to_string(logw) + " expected " +
+             std::to_string(model.logw[k]));
+      }
+      if (get(top.car_weight, 18 * k, 18) != model.weight[k]) {
+        fail("car_weight " + std::to_string(k) + " " +
+             std::to_string(get(top.car_weight, 18 * k, 18)) + " expected " +
+             std::to_string(model.weight[k]));
+      }
+    }
+    if (bool(top.evt_missing_report) != model.missing) fail("evt_missing_report");
+    if (bool(top.evt_quiet_window) != model.quiet) fail("evt_quiet_window");
+    if (bool(top.evt_zero_power) != model.zero) fail("evt_zero_power");
+    if (bool(top.evt_sideband_index) != model.sideband) fail("evt_sideband_index");
+    if (!top.pwr_ready) fail("pwr_ready low");
+  }
+
+  // Random table with a few enabled carriers
+  std::vector<CarrierEntry> random_table() {
+    std::vector<CarrierEntry> t(kCarriers);
+    for (int k = 0; k < kCarriers; k++) {
+      t[k].enable = uniform() < 0.7;
+      t[k].slot = uint32_t(range(0, 15));
+      t[k].budget = uniform() < 0.05 ? 0 : uint32_t(range(1500, 9000));
+      t[k].offset = uint32_t(rng());
+    }
+    return t;
+  }
+
+  void plan_report() {
+    Report r;
+    const double kind = uniform();
+    r.at = cycle + (kind < 0.1 ? range(kDeadline - 20, kDeadline + 40) : range(5, 900));
+    if (kind > 0.95) return;  // missing
+    std::vector<int> order;
+    for (int k = 0; k < kCarriers; k++) order.push_back(k);
+    if (uniform() < 0.3) std::shuffle(order.begin(), order.end(), rng);
+    for (int k : order) {
+      uint32_t p = uint32_t(range(1 << 20, 1 << 27));
+      if (uniform() < 0.04) p = 0;
+      r.beats.push_back({k, p});
+    }
+    if (kCarriers < 8 && uniform() < 0.1) r.beats.insert(r.beats.begin(), {7, 12345});
+    if (uniform() < 0.05) r.beats.resize(size_t(range(1, kCarriers)));
+    reports.push_back(r);
+    if (uniform() < 0.04) {
+      Report extra = r;
+      extra.at += range(10, 200);
+      reports.push_back(extra);
+    }
+  }
+
+  void cycle_inputs() {
+    in.commit_request = false;
+    in.pass_start = false;
+    in.window_start = false;
+
+    // Enable with stalls
+    const double stall = (window_count % 5 == 3) ? 0.6 : 0.12;
+    in.en = uniform() >= stall;
+
+    // Beat, marker and window context
+    if (in.en) {
+      if (beat == next_marker) {
+        in.window_start = true;
+        win = 1 - win;
+        window_count++;
+        next_marker = beat + range(8192, 8192 + 2500);
+        Context next = in.ctx[1 - win];
+        const bool commit_now = commit_pending &&
+                                (build == Build::Ready || !std::any_of(in.shadow.begin(), in.shadow.end(),
+                                                                       [](const CarrierEntry& e) { return e.enable; }));
+        if (commit_now) {
+          in.active = in.shadow;
+          commit_pending = false;
+          ctl_enable = uniform() < 0.9;
+        }
+        if (build == Build::Ready) {
+          active_bank = !active_bank;
+          next.bank = active_bank;
+          next.bank_valid = true;
+          build = Build::Idle;
+        } else if (commit_now) {
+          next.bank_valid = false;
+        } else if (build == Build::Bank || build == Build::Run) {
+          build = Build::Bank;
+          build_at = cycle + range(1, 30);
+        }
+        next.enable = ctl_enable;
+        in.ctx[win] = next;
+        silent = uniform() < 0.06;
+        plan_report();
+      }
+      beat_win.push_back(win);
+      beat_live.push_back(in.ctx[win].enable && in.ctx[win].bank_valid && !silent);
+      beat++;
+    }
+    in.in_win = win;
+
+    // Corrections at each iteration's output, changing only on enables
+    if (in.en) {
+      for (int i = 0; i < kIterations; i++) {
+        const int64_t source = beat - 1 - (int64_t(i) * kIterationLat + kStartLat);
+        in.csq_valid[i] = false;
+        if (source >= 0 && beat_live[source] && uniform() < 0.06) {
+          in.csq_valid[i] = true;
+          in.csq_win[i] = beat_win[source];
+          in.csq[i] = uint32_t(uniform() < 0.02 ? range(0, (1 << 26) - 1) : range(0, 1 << 18));
+        } else if (source >= 0) {
+          in.csq_win[i] = uniform() < 0.5 ? 0 : 1;  // tag is only meaningful with a start
+        }
+      }
+    }
+
+    // Power reports
+    in.pwr_valid = false;
+    if (report_beats.empty() && !reports.empty() && cycle >= reports.front().at) {
+      report_beats = reports.front().beats;
+      reports.pop_front();
+    }
+    if (!report_beats.empty() && uniform() < 0.7) {
+      in.pwr_valid = true;
+      in.pwr_carrier = report_beats.front().first;
+      in.pwr_power = report_beats.front().second;
+      report_beats.erase(report_beats.begin());
+      in.pwr_last = report_beats.empty();
+    }
+
+    // Commits now and then
+    if (!commit_pending && uniform() < 1.0 / 30000) {
+      in.shadow = random_table();
+      if (uniform() < 0.05) {
+        for (auto& e : in.shadow) e.enable = false;
+      }
+      for (int s = 0; s < kSlots; s++) {
+        if (uniform() < 0.3) in.energy[s] = uniform() < 0.05 ? 0 : uint32_t(range(20000, 4000000));
+      }
+      if (uniform() < 0.2) {
+        in.controls.step = uint32_t(range(0, 0xFFFF));
+        in.controls.floor_lw = range(-12000, 0);
+        in.controls.ceiling_lw = range(-2000, 12000);
+      }
+      in.commit_request = true;
+      commit_pending = true;
+    }
+    in.commit_open = commit_pending && !in.commit_request;
+  }
+
+  // Pulse build emulation: the pass starts from the state before the cycle,
+  // and requests and results move the state at the edge.
+  void pass_inputs() {
+    in.pass_start = false;
+    if (build == Build::Bank && cycle >= build_at && !in.commit_request) {
+      in.pass_start = true;
+      in.pass_bank = active_bank ? 0 : 1;
+    }
+  }
+
+  void build_step(bool update_request) {
+    if (in.commit_request || update_request) {
+      build = Build::Weights;
+    } else if (build == Build::Weights && top.weights_done) {
+      build = Build::Bank;
+      build_at = cycle + range(1, 40);
+    } else if (in.pass_start) {
+      build = Build::Run;
+      build_at = cycle + 510 * 3;
+    } else if (build == Build::Run && cycle >= build_at) {
+      build = Build::Ready;
+    }
+  }
+
+  void run(int64_t cycles) {
+    top.clk = 0;
+    top.rst_n = 1;
+    top.eval();
+    top.rst_n = 0;
+    drive();
+    for (int n = 0; n < 4; n++) {
+      top.clk = 0;
+      top.contextp()->timeInc(1);
+      top.eval();
+      top.clk = 1;
+      top.contextp()->timeInc(1);
+      top.eval();
+    }
+    top.rst_n = 1;
+    for (int k = 0; k < kCarriers; k++) {
+      in.active[k] = CarrierEntry{};
+      in.shadow[k] = CarrierEntry{};
+    }
+    for (int64_t n = 0; n < cycles; n++) {
+      cycle_inputs();
+      pass_inputs();
+      drive();
+      top.clk = 0;
+      top.contextp()->timeInc(1);
+      top.eval();
+      const bool update_request = top.update_request;
+      bool expected_request = false;
+      model_edge(model, in, cycle, expected_request);
+      if (update_request != expected_request) fail("update_request");
+      build_step(update_request);
+      drive();
+      top.eval();
+      top.clk = 1;
+      top.contextp()->timeInc(1);
+      top.eval();
+      cycle++;
+      compare();
+      in.commit_open = commit_pending;
+    }
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int64_t cycles = 1500000;
+  const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
+  const char* cycles_arg = Verilated::commandArgsPlusMatch("cycles=");
+  if (seed_arg[0] != '\0') seed = std::strtoull(seed_arg + 6, nullptr, 10);
+  if (cycles_arg[0] != '\0') cycles = std::strtoll(cycles_arg + 8, nullptr, 10);
+  Bench bench(seed);
+  bench.run(cycles);
+  const Model& m = bench.model;
+  std::printf("seed %llu: %lld cycles, %lld windows, %llu updates (%llu full), %llu commits, "
+              "%llu missing, %llu quiet, %llu zero power\n",
+              (unsigned long long)seed, (long long)bench.cycle, (long long)bench.window_count,
+              (unsigned long long)m.updates, (unsigned long long)m.full_updates,
+              (unsigned long long)m.commits, (unsigned long long)m.missing_count,
+              (unsigned long long)m.quiet_count, (unsigned long long)m.zero_count);
+  if (bench.failures != 0) {
+    std::printf("FAIL %d mismatches\n", bench.failures);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

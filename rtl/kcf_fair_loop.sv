@@ -1,0 +1,729 @@
+// =============================================================================
+// kcf_fair_loop.sv
+// Log-domain estimate, weight step and commit placement
+// =============================================================================
+
+module kcf_fair_loop #(
+    parameter kcf_pkg::kcf_cfg_t CFG   = kcf_pkg::KCF_CFG,
+    parameter int unsigned       S_W   = 48,
+    parameter int unsigned       LEN_W = 24
+) (
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            start_update,
+    input  logic                                                            start_commit,
+    input  logic                  [         S_W-1:0]                        correction,
+    input  logic                  [       LEN_W-1:0]                        beats,
+    input  logic                  [CFG.carriers-1:0]                        rec_enable,
+    input  logic                  [CFG.carriers-1:0][kcf_pkg::WEIGHT_W-1:0] rec_weight,
+    input  logic                  [CFG.carriers-1:0][kcf_pkg::ENERGY_W-1:0] rec_energy,
+    input  logic                  [CFG.carriers-1:0][kcf_pkg::BUDGET_W-1:0] rec_budget,
+    input  logic                  [CFG.carriers-1:0][   kcf_pkg::PWR_W-1:0] power,
+    input  kcf_pkg::kcf_carrier_t [CFG.carriers-1:0]                        table_active,
+    input  kcf_pkg::kcf_carrier_t [CFG.carriers-1:0]                        table_shadow,
+    input  logic                  [   CFG.slots-1:0][kcf_pkg::ENERGY_W-1:0] slot_energy,
+    input  logic                                                            commit_open,
+    input  kcf_pkg::kcf_fairctl_t                                           fairctl,
+    input  logic                  [CFG.carriers-1:0][  kcf_pkg::LOGW_W-1:0] logw,
+    output logic                                                            busy,
+    output logic                                                            update_full,
+    output logic                                                            evm_write,
+    output logic                  [CFG.carriers-1:0]                        evm_mask,
+    output logic                  [CFG.carriers-1:0][   kcf_pkg::EVM_W-1:0] evm,
+    output logic                                                            done,
+    output logic                                                            norm,
+    output logic                  [CFG.carriers-1:0][  kcf_pkg::LOGW_W-1:0] logw_out,
+    output logic                  [CFG.carriers-1:0]                        use_mask,
+    output logic                  [CFG.carriers-1:0]                        old_mask
+);
+
+  import kcf_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned CARRIERS = CFG.carriers;
+  localparam int unsigned CAR_W = $clog2(CARRIERS);
+  localparam int unsigned COUNT_W = CAR_W + 1;
+  localparam int unsigned SLOT_BITS = $clog2(CFG.slots);
+  localparam int unsigned LOG_IN_W = S_W;
+  localparam int unsigned LOG_W = $clog2(LOG_IN_W) + 16;
+  localparam int unsigned VAL_W = 28;
+  localparam int unsigned SUM_W = 32;
+  localparam int unsigned CLAMP_W = 24;
+  localparam int unsigned STEP_E_W = 18;
+  localparam int unsigned PRODUCT_W = 36;
+  localparam int unsigned MOVE_W = 20;
+
+  // One logarithm per op, and its result is added in the last cycle of the op
+  localparam int unsigned LOG_LAT = 19;
+  localparam int unsigned OP_CYC = LOG_LAT + 1;
+  localparam int unsigned DIV_LAT = SUM_W + 3;
+  localparam int unsigned DIV_CYC = DIV_LAT + 1;
+  localparam int unsigned CYC_W = 6;
+
+  localparam logic signed [VAL_W-1:0] COMMON_OFFSET = VAL_W'((40 + ((CFG.lanes == 2) ? 1 : 0)) << 16);
+  localparam logic signed [VAL_W-1:0] BUDGET_OFFSET = VAL_W'(32 << 16);
+
+  typedef enum logic [4:0] {
+    LOOP_IDLE,
+    U_COMMON,
+    U_CARRIER,
+    U_RANGE,
+    U_MID,
+    U_MOVE,
+    U_DIV_MOVE,
+    U_TRIAL,
+    U_DIV_SHIFT,
+    U_FINAL,
+    C_CARRIER,
+    C_SUMS,
+    C_DIV_RESIDUAL,
+    C_DIV_OLD,
+    C_PLACE,
+    C_DIV_PLACED,
+    C_RECENTRE,
+    C_FINAL,
+    LOOP_DONE
+  } phase_e;
+
+  typedef enum logic [3:0] {
+    OPD_CORRECTION,
+    OPD_BEATS,
+    OPD_WEIGHT,
+    OPD_ENERGY,
+    OPD_POWER,
+    OPD_BUDGET,
+    OPD_BUDGET_OLD,
+    OPD_ENERGY_OLD,
+    OPD_BUDGET_NEW,
+    OPD_ENERGY_NEW
+  } operand_e;
+
+  // Coefficients of a log result for the two accumulators
+  typedef enum logic [2:0] {
+    COEF_ZERO,
+    COEF_PLUS,
+    COEF_PLUS2,
+    COEF_MINUS,
+    COEF_MINUS2
+  } coef_e;
+
+  typedef struct packed {
+    operand_e operand;
+    coef_e    first;
+    coef_e    second;
+  } op_t;
+
+  function automatic op_t op_of(phase_e phase, logic [2:0] index);
+    op_t op;
+    op = '{operand: OPD_CORRECTION, first: COEF_ZERO, second: COEF_ZERO};
+    unique case (phase)
+      U_COMMON: begin
+        unique case (index)
+          3'd0:    op = '{operand: OPD_CORRECTION, first: COEF_PLUS, second: COEF_ZERO};
+          default: op = '{operand: OPD_BEATS, first: COEF_MINUS, second: COEF_ZERO};
+        endcase
+      end
+      U_CARRIER: begin
+        unique case (index)
+          3'd0:    op = '{operand: OPD_WEIGHT, first: COEF_PLUS2, second: COEF_ZERO};
+          3'd1:    op = '{operand: OPD_ENERGY, first: COEF_PLUS, second: COEF_ZERO};
+          3'd2:    op = '{operand: OPD_POWER, first: COEF_MINUS, second: COEF_ZERO};
+          default: op = '{operand: OPD_BUDGET, first: COEF_MINUS2, second: COEF_ZERO};
+        endcase
+      end
+      C_CARRIER: begin
+        unique case (index)
+          3'd0:    op = '{operand: OPD_POWER, first: COEF_PLUS, second: COEF_PLUS};
+          3'd1:    op = '{operand: OPD_BUDGET_OLD, first: COEF_PLUS2, second: COEF_ZERO};
+          3'd2:    op = '{operand: OPD_ENERGY_OLD, first: COEF_MINUS, second: COEF_ZERO};
+          3'd3:    op = '{operand: OPD_BUDGET_NEW, first: COEF_ZERO, second: COEF_PLUS2};
+          default: op = '{operand: OPD_ENERGY_NEW, first: COEF_ZERO, second: COEF_MINUS};
+        endcase
+      end
+      default: begin
+      end
+    endcase
+    return op;
+  endfunction
+
+  function automatic logic signed [VAL_W-1:0] accumulate(logic signed [VAL_W-1:0] sum, coef_e coef,
+                                                         logic [LOG_W-1:0] value);
+    logic signed [VAL_W-1:0] term;
+    term = (coef inside {COEF_PLUS2, COEF_MINUS2}) ? VAL_W'(value) << 1 : VAL_W'(value);
+    unique case (coef)
+      COEF_PLUS, COEF_PLUS2:   return sum + term;
+      COEF_MINUS, COEF_MINUS2: return sum - term;
+      default:                 return sum;
+    endcase
+  endfunction
+
+  function automatic logic [LOGW_W-1:0] clamp(logic signed [CLAMP_W-1:0] value,
+                                              logic signed [LOGW_W-1:0] low,
+                                              logic signed [LOGW_W-1:0] high);
+    logic signed [CLAMP_W-1:0] raised;
+    raised = (value < CLAMP_W'(low)) ? CLAMP_W'(low) : value;
+    return (raised > CLAMP_W'(high)) ? high : LOGW_W'(raised);
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_of(logic [CARRIERS-1:0] mask);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int k = 0; k < CARRIERS; k++) begin
+      count = count + COUNT_W'(mask[k]);
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Carrier sets, fixed at the start
+  // ---------------------------------------------------------------------------
+
+  logic [CARRIERS-1:0][ENERGY_W-1:0] energy_old;
+  logic [CARRIERS-1:0][ENERGY_W-1:0] energy_new;
+  logic [CARRIERS-1:0]               measured_d;
+  logic [CARRIERS-1:0]               used_d;
+  logic [CARRIERS-1:0]               seedable_d;
+  logic [CARRIERS-1:0]               retained_d;
+  logic [CARRIERS-1:0]               known_d;
+  logic [CARRIERS-1:0]               seeded_d;
+  logic [CARRIERS-1:0]               active_d;
+  logic [CARRIERS-1:0]               committed_d;
+
+  always_comb begin
+    for (int k = 0; k < CARRIERS; k++) begin
+      active_d[k] = table_active[k].enable;
+      committed_d[k] = table_shadow[k].enable;
+      energy_old[k] = slot_energy[table_active[k].slot[SLOT_BITS-1:0]];
+      energy_new[k] = slot_energy[table_shadow[k].slot[SLOT_BITS-1:0]];
+
+      measured_d[k] = rec_enable[k] && rec_weight[k] != '0 && rec_energy[k] != '0 && power[k] != '0;
+      used_d[k] = start_commit
+                ? table_active[k].enable && table_active[k].budget != '0 && energy_old[k] != '0
+                  && power[k] != '0
+                : measured_d[k] && table_active[k].enable && rec_budget[k] != '0;
+
+      retained_d[k] = table_active[k].enable && table_shadow[k].enable;
+      known_d[k] = table_active[k].budget != '0 && energy_old[k] != '0
+                && table_shadow[k].budget != '0 && energy_new[k] != '0;
+      seedable_d[k] = table_shadow[k].enable && !table_active[k].enable
+                   && table_shadow[k].budget != '0 && energy_new[k] != '0 && power[k] != '0;
+    end
+    seeded_d = (used_d != '0) ? seedable_d : '0;
+  end
+
+  assign update_full = !commit_open && (count_of(used_d) >= COUNT_W'(2));
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+
+  phase_e             phase_q;
+  logic   [CAR_W-1:0] carrier_q;
+  logic   [      2:0] op_q;
+  logic   [CYC_W-1:0] cyc_q;
+  logic               commit_q;
+  logic               full_q;
+
+  logic   [      2:0] ops;
+  logic   [CYC_W-1:0] per_carrier;
+  logic               log_phase;
+  logic               carrier_phase;
+  logic               last_carrier;
+  logic               wrap;
+  logic               op_last_cycle;
+  logic               phase_end;
+  phase_e             next_phase;
+
+  always_comb begin
+    ops = 3'd0;
+    per_carrier = CYC_W'(1);
+    unique case (phase_q)
+      U_COMMON: ops = 3'd2;
+      U_CARRIER: ops = 3'd4;
+      C_CARRIER: ops = 3'd5;
+      U_MOVE: per_carrier = CYC_W'(5);
+      U_TRIAL, C_PLACE, C_FINAL: per_carrier = CYC_W'(3);
+      U_FINAL, C_SUMS: per_carrier = CYC_W'(2);
+      U_DIV_MOVE, U_DIV_SHIFT, C_DIV_RESIDUAL, C_DIV_OLD, C_DIV_PLACED:
+      per_carrier = CYC_W'(DIV_CYC);
+      default: begin
+      end
+    endcase
+  end
+
+  assign log_phase = phase_q inside {U_COMMON, U_CARRIER, C_CARRIER};
+  assign carrier_phase = phase_q inside {U_CARRIER, U_RANGE, U_MOVE, U_TRIAL, U_FINAL, C_CARRIER,
+                                         C_SUMS, C_PLACE, C_FINAL};
+  assign last_carrier = !carrier_phase || (carrier_q == CAR_W'(CARRIERS - 1));
+  assign wrap = log_phase && (op_q == ops);
+  assign op_last_cycle = log_phase && !wrap && (cyc_q == CYC_W'(OP_CYC - 1));
+
+  always_comb begin
+    if (log_phase) begin
+      phase_end = wrap && last_carrier;
+    end else begin
+      phase_end = (cyc_q == per_carrier - CYC_W'(1)) && last_carrier;
+    end
+  end
+
+  always_comb begin
+    unique case (phase_q)
+      U_COMMON:       next_phase = U_CARRIER;
+      U_CARRIER:      next_phase = full_q ? U_RANGE : LOOP_DONE;
+      U_RANGE:        next_phase = U_MID;
+      U_MID:          next_phase = U_MOVE;
+      U_MOVE:         next_phase = U_DIV_MOVE;
+      U_DIV_MOVE:     next_phase = U_TRIAL;
+      U_TRIAL:        next_phase = U_DIV_SHIFT;
+      U_DIV_SHIFT:    next_phase = U_FINAL;
+      U_FINAL:        next_phase = LOOP_DONE;
+      C_CARRIER:      next_phase = C_SUMS;
+      C_SUMS:         next_phase = C_DIV_RESIDUAL;
+      C_DIV_RESIDUAL: next_phase = C_DIV_OLD;
+      C_DIV_OLD:      next_phase = C_PLACE;
+      C_PLACE:        next_phase = C_DIV_PLACED;
+      C_DIV_PLACED:   next_phase = C_RECENTRE;
+      C_RECENTRE:     next_phase = C_FINAL;
+      C_FINAL:        next_phase = LOOP_DONE;
+      default:        next_phase = LOOP_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q   <= LOOP_IDLE;
+      carrier_q <= '0;
+      op_q      <= '0;
+      cyc_q     <= '0;
+    end else if (start_commit || start_update) begin
+      phase_q   <= start_commit ? C_CARRIER : U_COMMON;
+      carrier_q <= '0;
+      op_q      <= '0;
+      cyc_q     <= '0;
+    end else if (phase_q != LOOP_IDLE) begin
+      if (phase_end) begin
+        phase_q   <= next_phase;
+        carrier_q <= '0;
+        op_q      <= '0;
+        cyc_q     <= '0;
+      end else if (wrap) begin
+        carrier_q <= carrier_q + 1'b1;
+        op_q      <= '0;
+        cyc_q     <= '0;
+      end else if (op_last_cycle) begin
+        op_q  <= op_q + 1'b1;
+        cyc_q <= '0;
+      end else if (!log_phase && cyc_q == per_carrier - CYC_W'(1)) begin
+        carrier_q <= carrier_q + 1'b1;
+        cyc_q     <= '0;
+      end else begin
+        cyc_q <= cyc_q + 1'b1;
+      end
+    end
+  end
+
+  assign busy = (phase_q != LOOP_IDLE);
+  assign done = (phase_q == LOOP_DONE);
+
+  // ---------------------------------------------------------------------------
+  // Logarithm and divider
+  // ---------------------------------------------------------------------------
+
+  logic         [CARRIERS-1:0][PWR_W-1:0] power_q;
+  kcf_fairctl_t                           fairctl_q;
+  op_t                                    op;
+  logic         [LOG_IN_W-1:0]            log_operand;
+  logic         [   LOG_W-1:0]            log_result;
+  logic                                   log_busy;
+  logic                                   log_start;
+
+  assign op = op_of(phase_q, op_q);
+  assign log_start = log_phase && !wrap && (cyc_q == '0);
+
+  always_comb begin
+    unique case (op.operand)
+      OPD_CORRECTION: log_operand = correction;
+      OPD_BEATS:      log_operand = LOG_IN_W'(beats);
+      OPD_WEIGHT:     log_operand = LOG_IN_W'(rec_weight[carrier_q]);
+      OPD_ENERGY:     log_operand = LOG_IN_W'(rec_energy[carrier_q]);
+      OPD_POWER:      log_operand = LOG_IN_W'(power_q[carrier_q]);
+      OPD_BUDGET:     log_operand = LOG_IN_W'(rec_budget[carrier_q]);
+      OPD_BUDGET_OLD: log_operand = LOG_IN_W'(table_active[carrier_q].budget);
+      OPD_ENERGY_OLD: log_operand = LOG_IN_W'(energy_old[carrier_q]);
+      OPD_BUDGET_NEW: log_operand = LOG_IN_W'(table_shadow[carrier_q].budget);
+      default:        log_operand = LOG_IN_W'(energy_new[carrier_q]);
+    endcase
+  end
+
+  kcf_fair_log #(
+      .CFG (CFG),
+      .IN_W(LOG_IN_W)
+  ) u_log (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (log_start),
+      .operand(log_operand),
+      .result (log_result),
+      .busy   (log_busy)
+  );
+
+  logic                    div_start;
+  logic signed [SUM_W-1:0] div_numerator;
+  logic        [COUNT_W:0] div_denominator;
+  logic signed [SUM_W-1:0] div_quotient;
+  logic                    div_busy;
+  logic                    div_phase;
+  logic                    div_result;
+
+  assign div_phase = phase_q inside {U_DIV_MOVE, U_DIV_SHIFT, C_DIV_RESIDUAL, C_DIV_OLD, C_DIV_PLACED};
+  assign div_start = div_phase && (cyc_q == '0);
+  assign div_result = div_phase && (cyc_q == CYC_W'(DIV_LAT));
+
+  kcf_fair_div #(
+      .CFG  (CFG),
+      .NUM_W(SUM_W),
+      .DEN_W(COUNT_W + 1)
+  ) u_div (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (div_start),
+      .numerator  (div_numerator),
+      .denominator(div_denominator),
+      .quotient   (div_quotient),
+      .busy       (div_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Datapath
+  // ---------------------------------------------------------------------------
+
+  logic        [ CARRIERS-1:0]             used_q;
+  logic        [ CARRIERS-1:0]             measured_q;
+  logic        [ CARRIERS-1:0]             active_q;
+  logic        [ CARRIERS-1:0]             committed_q;
+  logic        [ CARRIERS-1:0]             retained_q;
+  logic        [ CARRIERS-1:0]             known_q;
+  logic        [ CARRIERS-1:0]             placed_q;
+  logic        [  COUNT_W-1:0]             used_count_q;
+  logic        [  COUNT_W-1:0]             active_count_q;
+  logic        [  COUNT_W-1:0]             placed_count_q;
+
+  logic signed [ CARRIERS-1:0][ VAL_W-1:0] first_q;
+  logic signed [ CARRIERS-1:0][ VAL_W-1:0] second_q;
+  logic        [ CARRIERS-1:0][ EVM_W-1:0] evm_q;
+  logic        [ CARRIERS-1:0][LOGW_W-1:0] logw_q;
+
+  logic signed [    VAL_W-1:0]             acc_first_q;
+  logic signed [    VAL_W-1:0]             acc_second_q;
+  logic signed [    VAL_W-1:0]             common_q;
+  logic signed [    VAL_W-1:0]             high_q;
+  logic signed [    VAL_W-1:0]             low_q;
+  logic                                    range_found_q;
+  logic signed [    VAL_W-1:0]             middle_q;
+  logic signed [    VAL_W-1:0]             work_q;
+  logic signed [ STEP_E_W-1:0]             error_q;
+  logic signed [PRODUCT_W-1:0]             product_q;
+  logic signed [   MOVE_W-1:0]             rounded_q;
+  logic signed [    SUM_W-1:0]             sum_first_q;
+  logic signed [    SUM_W-1:0]             sum_second_q;
+  logic signed [    SUM_W-1:0]             quotient_q;
+  logic signed [    VAL_W-1:0]             residual_q;
+  logic signed [    SUM_W-1:0]             old_mean_q;
+  logic signed [    VAL_W-1:0]             recentre_q;
+  logic signed [  CLAMP_W-1:0]             trial_q;
+  logic        [   LOGW_W-1:0]             clamped_q;
+
+  logic signed [    VAL_W-1:0]             rho;
+  logic signed [    VAL_W-1:0]             scaled_logw;
+  logic signed [   LOGW_W-1:0]             floor_lw;
+  logic signed [   LOGW_W-1:0]             ceiling_lw;
+  logic signed [    VAL_W-1:0]             estimate;
+
+  assign rho = first_q[carrier_q];
+  assign scaled_logw = VAL_W'(signed'(logw_q[carrier_q])) <<< 6;
+  assign floor_lw = signed'(fairctl_q.floor_lw);
+  assign ceiling_lw = signed'(fairctl_q.ceiling_lw);
+  assign estimate = work_q >>> 8;
+
+  always_comb begin
+    div_numerator   = sum_first_q;
+    div_denominator = {1'b0, used_count_q};
+    unique case (phase_q)
+      U_DIV_SHIFT:  div_numerator = sum_first_q - sum_second_q;
+      C_DIV_OLD: begin
+        div_numerator   = sum_second_q;
+        div_denominator = {1'b0, active_count_q};
+      end
+      C_DIV_PLACED: div_denominator = {1'b0, placed_count_q};
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_q        <= '0;
+      fairctl_q      <= '0;
+      commit_q       <= 1'b0;
+      full_q         <= 1'b0;
+      used_q         <= '0;
+      measured_q     <= '0;
+      active_q       <= '0;
+      committed_q    <= '0;
+      retained_q     <= '0;
+      known_q        <= '0;
+      placed_q       <= '0;
+      used_count_q   <= '0;
+      active_count_q <= '0;
+      placed_count_q <= '0;
+      first_q        <= '0;
+      second_q       <= '0;
+      evm_q          <= '0;
+      logw_q         <= '0;
+      acc_first_q    <= '0;
+      acc_second_q   <= '0;
+      common_q       <= '0;
+      high_q         <= '0;
+      low_q          <= '0;
+      range_found_q  <= 1'b0;
+      middle_q       <= '0;
+      work_q         <= '0;
+      error_q        <= '0;
+      product_q      <= '0;
+      rounded_q      <= '0;
+      sum_first_q    <= '0;
+      sum_second_q   <= '0;
+      quotient_q     <= '0;
+      residual_q     <= '0;
+      old_mean_q     <= '0;
+      recentre_q     <= '0;
+      trial_q        <= '0;
+      clamped_q      <= '0;
+    end else if (start_commit || start_update) begin
+      power_q        <= power;
+      fairctl_q      <= fairctl;
+      commit_q       <= start_commit;
+      full_q         <= !start_commit && update_full;
+      used_q         <= used_d;
+      measured_q     <= measured_d;
+      active_q       <= active_d;
+      committed_q    <= committed_d;
+      retained_q     <= retained_d;
+      known_q        <= known_d;
+      placed_q       <= retained_d | seeded_d;
+      used_count_q   <= count_of(used_d);
+      active_count_q <= count_of(active_d);
+      placed_count_q <= count_of(retained_d | seeded_d);
+      logw_q         <= logw;
+      acc_first_q    <= '0;
+      acc_second_q   <= '0;
+      sum_first_q    <= '0;
+      sum_second_q   <= '0;
+      range_found_q  <= 1'b0;
+    end else begin
+      unique case (phase_q)
+
+        // Log sums of the estimate and of the placement targets
+        U_COMMON, U_CARRIER, C_CARRIER: begin
+          if (op_last_cycle) begin
+            acc_first_q  <= accumulate(acc_first_q, op.first, log_result);
+            acc_second_q <= accumulate(acc_second_q, op.second, log_result);
+          end
+          if (phase_q == U_CARRIER && op_q == 3'd3 && cyc_q == '0) begin
+            work_q <= acc_first_q + VAL_W'(128);
+          end
+          if (phase_q == U_CARRIER && op_q == 3'd3 && cyc_q == CYC_W'(1)) begin
+            evm_q[carrier_q] <= (estimate > VAL_W'(32767)) ? EVM_W'(32767)
+                              : (estimate < -VAL_W'(32768)) ? EVM_W'(-32768) : EVM_W'(estimate);
+          end
+          if (wrap) begin
+            unique case (phase_q)
+              U_COMMON: begin
+                common_q    <= acc_first_q - COMMON_OFFSET;
+                acc_first_q <= acc_first_q - COMMON_OFFSET;
+              end
+              U_CARRIER: begin
+                first_q[carrier_q] <= acc_first_q + BUDGET_OFFSET;
+                acc_first_q        <= common_q;
+              end
+              default: begin
+                first_q[carrier_q]  <= acc_first_q;
+                second_q[carrier_q] <= acc_second_q;
+                acc_first_q         <= '0;
+                acc_second_q        <= '0;
+              end
+            endcase
+          end
+        end
+
+        // Midpoint of the carriers in use
+        U_RANGE: begin
+          if (used_q[carrier_q]) begin
+            if (!range_found_q || rho > high_q) high_q <= rho;
+            if (!range_found_q || rho < low_q) low_q <= rho;
+            range_found_q <= 1'b1;
+          end
+        end
+
+        U_MID: begin
+          middle_q <= (high_q + low_q) >>> 1;
+        end
+
+        // Moves about the midpoint and their sum
+        U_MOVE: begin
+          unique case (cyc_q)
+            CYC_W'(0): work_q <= rho - middle_q;
+            CYC_W'(1): begin
+              if ((work_q >>> 5) > VAL_W'(131071)) begin
+                error_q <= STEP_E_W'(131071);
+              end else if ((work_q >>> 5) < -VAL_W'(131072)) begin
+                error_q <= STEP_E_W'(-131072);
+              end else begin
+                error_q <= STEP_E_W'(work_q >>> 5);
+              end
+            end
+            CYC_W'(2):
+            product_q <= PRODUCT_W'(signed'({1'b0, fairctl_q.step})) * PRODUCT_W'(error_q);
+            CYC_W'(3): rounded_q <= MOVE_W'((product_q + PRODUCT_W'(32768)) >>> 16);
+            default: begin
+              if (used_q[carrier_q]) begin
+                second_q[carrier_q] <= -VAL_W'(rounded_q);
+                sum_first_q         <= sum_first_q - SUM_W'(rounded_q);
+              end
+            end
+          endcase
+        end
+
+        U_DIV_MOVE, U_DIV_SHIFT, C_DIV_RESIDUAL, C_DIV_OLD, C_DIV_PLACED: begin
+          if (div_result) begin
+            unique case (phase_q)
+              C_DIV_RESIDUAL: residual_q <= VAL_W'(div_quotient);
+              C_DIV_OLD:      old_mean_q <= div_quotient;
+              default:        quotient_q <= div_quotient;
+            endcase
+            if (phase_q inside {U_DIV_MOVE, C_DIV_OLD}) begin
+              sum_first_q  <= '0;
+              sum_second_q <= '0;
+            end
+          end
+        end
+
+        // Clamped trial weights and the sums before and after
+        U_TRIAL: begin
+          unique case (cyc_q)
+            CYC_W'(0): begin
+              trial_q <= CLAMP_W'(signed'(logw_q[carrier_q])) + CLAMP_W'(second_q[carrier_q])
+                       - CLAMP_W'(quotient_q);
+            end
+            CYC_W'(1): clamped_q <= clamp(trial_q, floor_lw, ceiling_lw);
+            default: begin
+              if (used_q[carrier_q]) begin
+                first_q[carrier_q] <= VAL_W'(signed'(clamped_q));
+                sum_first_q        <= sum_first_q + SUM_W'(signed'(logw_q[carrier_q]));
+                sum_second_q       <= sum_second_q + SUM_W'(signed'(clamped_q));
+              end
+            end
+          endcase
+        end
+
+        // Recentring shift, clamped again
+        U_FINAL: begin
+          if (cyc_q == '0) begin
+            trial_q <= CLAMP_W'(first_q[carrier_q]) + CLAMP_W'(quotient_q);
+          end else if (used_q[carrier_q]) begin
+            logw_q[carrier_q] <= clamp(trial_q, floor_lw, ceiling_lw);
+          end
+        end
+
+        // Residuals of the carriers in use and the old mean
+        C_SUMS: begin
+          if (cyc_q == '0) begin
+            work_q <= scaled_logw - first_q[carrier_q];
+          end else begin
+            if (used_q[carrier_q]) begin
+              sum_first_q <= sum_first_q + SUM_W'(work_q);
+            end
+            if (active_q[carrier_q]) begin
+              sum_second_q <= sum_second_q + SUM_W'(scaled_logw);
+            end
+          end
+        end
+
+        // Shifted and seeded log weights, LSB 2^-17
+        C_PLACE: begin
+          unique case (cyc_q)
+            CYC_W'(0): begin
+              work_q <= known_q[carrier_q] ? second_q[carrier_q] - first_q[carrier_q] : '0;
+            end
+            CYC_W'(1): begin
+              work_q <= retained_q[carrier_q] ? scaled_logw + work_q
+                                              : residual_q + second_q[carrier_q];
+            end
+            default: begin
+              if (placed_q[carrier_q]) begin
+                first_q[carrier_q] <= work_q;
+                sum_first_q        <= sum_first_q + SUM_W'(work_q);
+              end
+            end
+          endcase
+        end
+
+        C_RECENTRE: begin
+          recentre_q <= (active_count_q != '0 && placed_count_q != '0) ? VAL_W'(old_mean_q - quotient_q) : '0;
+        end
+
+        C_FINAL: begin
+          unique case (cyc_q)
+            CYC_W'(0): work_q <= first_q[carrier_q] + recentre_q;
+            CYC_W'(1): trial_q <= CLAMP_W'((work_q + VAL_W'(32)) >>> 6);
+            default: begin
+              if (placed_q[carrier_q]) begin
+                logw_q[carrier_q] <= clamp(trial_q, floor_lw, ceiling_lw);
+              end
+            end
+          endcase
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign evm_write = (phase_q == U_CARRIER) && phase_end;
+  assign evm_mask  = measured_q;
+  assign evm       = evm_q;
+  assign norm      = commit_q || full_q;
+  assign logw_out  = logw_q;
+  assign use_mask  = full_q ? active_q : committed_q;
+  assign old_mask  = full_q ? active_q : placed_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_log_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) op_last_cycle |-> !log_busy);
+
+  a_div_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) div_result |-> !div_busy);
+
+  a_range_order :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_q == U_MID |-> high_q >= low_q);
+
+  a_full_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) full_q && busy |-> used_count_q >= COUNT_W'(2));
+
+  a_update_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) start_update |-> !busy && !start_commit);
+`endif
+
+endmodule
