@@ -90,7 +90,8 @@ mutant_test:
 	@case "$(MUTANT_TEST)" in \
 	  unit_detect) $(MAKE) --no-print-directory -C dv/unit/detect test_large test_small ;; \
 	  unit_excess) $(MAKE) --no-print-directory -C dv/unit/excess test_large test_small ;; \
-	  unit_synth)  $(MAKE) --no-print-directory -C dv/unit/synth test ;; \
+	  unit_synth)  $(MAKE) --no-print-directory -C dv/unit/synth test_large test_small ;; \
+	  unit_fair)   $(MAKE) --no-print-directory -C dv/unit/fair test_large test_small ;; \
 	  top_*)       $(MAKE) --no-print-directory test_small TESTS=$(MUTANT_TEST:top_%=%) && \
 	               $(MAKE) --no-print-directory test_large TESTS=$(MUTANT_TEST:top_%=%) ;; \
 	  *) echo "unknown mutant test $(MUTANT_TEST)" >&2; exit 2 ;; \
