@@ -20,6 +20,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 RESULTS = os.path.join(ROOT, "build", "mutants", "results.tsv")
 SEED_TEXT = "kohima-cfr mutant draw"
+NOTE = ("# Deliberate test bugs: each row is a one-line fault planted in a copy\n"
+        "# of the RTL to show that the named test catches it. None of them is\n"
+        "# ever applied to the design itself.\n")
 
 # Units and the test that is expected to catch a fault in each
 UNIT_TEST = {
@@ -145,6 +148,7 @@ def draw(count):
         shuf(keys["data"], count - count // 2)
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
+        handle.write(NOTE)
         out = csv.writer(handle, delimiter="\t", lineterminator="\n")
         out.writerow(["id", "file", "line", "class", "old", "new", "test"])
         for number, key in enumerate(picked, start=1):
@@ -156,7 +160,8 @@ def draw(count):
 
 def run(ids):
     with open(TABLE) as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+        body = [line for line in handle if not line.startswith("#")]
+    rows = list(csv.DictReader(body, delimiter="\t"))
     os.makedirs(os.path.dirname(RESULTS), exist_ok=True)
     results = []
     for row in rows:
