@@ -5,7 +5,7 @@
 
 TB_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 TB_BUILD_DIR ?= $(TB_ROOT)/build
-TB_JOBS      ?= 3
+TB_JOBS      ?= 2
 TESTS        ?=
 
 TB_SOURCES   := $(wildcard $(TB_ROOT)/dv/tb/*.cpp)

@@ -18,7 +18,8 @@ namespace kcf_tb {
 namespace {
 
 constexpr int kReleaseEdges = 2;
-constexpr uint64_t kApbAccessLimit = 4;
+// PROTO_DATA may wait up to four cycles, so its access lasts at most five
+constexpr uint64_t kApbAccessLimit = 5;
 constexpr uint64_t kFlushLimit = 200000;
 
 int bits_per_beat(const kcf::Config& config) { return 32 * config.lanes; }

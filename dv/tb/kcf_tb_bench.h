@@ -72,6 +72,7 @@ constexpr uint32_t kStatsClear     = 1u << 1;
 constexpr uint32_t kBankValid      = 1u << 0;
 constexpr uint32_t kBuilding       = 1u << 1;
 constexpr uint32_t kPulseReady     = 1u << 2;
+constexpr uint32_t kActiveBank     = 1u << 3;
 constexpr uint32_t kFlagOverrun    = 1u << 0;
 constexpr uint32_t kFlagMissing    = 1u << 1;
 constexpr uint32_t kFlagZeroPower  = 1u << 2;
@@ -133,6 +134,7 @@ class Bench {
             const std::vector<uint32_t>* report = nullptr);
   void send_power(int tid, uint32_t power, bool last);
   void hold_output(uint64_t cycles) { hold_cycles_ = cycles; }
+  void end_stall() { stall_left_ = 0; }
   size_t input_pending() const { return input_.size(); }
   void drain_input();
   void flush(uint64_t extra_cycles = 64);

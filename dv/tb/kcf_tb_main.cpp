@@ -70,6 +70,8 @@ int main(int argc, char** argv) {
                         args.data());
     kcf_tb::TestContext context{bench, cases + "/prototypes_" + kBuild + ".txt",
                                 seed};
+    const std::string estimate = plusarg(argc, argv, "estimate");
+    if (!estimate.empty()) context.estimate_seeds = std::atoi(estimate.c_str());
     selected->body(context);
   } catch (const kcf_tb::TestFailure& failure) {
     std::printf("  %s\nFAIL %s\n", failure.what(), selected->name);

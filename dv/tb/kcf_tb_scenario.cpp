@@ -116,8 +116,7 @@ void Scenario::wait_pulse_ready(uint64_t limit) {
 
   // Polling starts once the build should be complete, so that this helper
   // does not depend on build timing, which regs checks cycle by cycle
-  const uint64_t normalization = bench_.config().lanes == 2 ? 243 : 131;
-  bench_.run(2 + normalization + 510 * setup_.carriers.size() + 12 + 64);
+  bench_.run(2 + normalize_cycles(bench_.config()) + 510 * setup_.carriers.size() + 12 + 64);
   while ((bench_.read(reg::kStatus) & reg::kPulseReady) == 0) {
     if (bench_.cycle() - start > limit) {
       bench_.fail("STATUS.PULSE_READY not set " + std::to_string(limit) +

@@ -8,6 +8,7 @@
 #include <algorithm>
 #include <cmath>
 #include <fstream>
+#include <functional>
 #include <sstream>
 #include <stdexcept>
 
@@ -310,6 +311,24 @@ double measure_papr_db(const std::vector<Complex>& signal,
 
   double mean = 0.0;
   for (double value : power) mean += value;
+  mean /= static_cast<double>(power.size());
+
+  const size_t rank = static_cast<size_t>(probability * power.size());
+  std::nth_element(power.begin(), power.begin() + rank, power.end(),
+                   std::greater<double>());
+  return to_db(power[rank] / mean);
+}
+
+double measure_sample_papr_db(const std::vector<Complex>& signal,
+                              double probability) {
+  if (signal.empty()) throw std::invalid_argument("PAPR record too short");
+  std::vector<double> power;
+  power.reserve(signal.size());
+  double mean = 0.0;
+  for (const Complex& sample : signal) {
+    power.push_back(std::norm(sample));
+    mean += power.back();
+  }
   mean /= static_cast<double>(power.size());
 
   const size_t rank = static_cast<size_t>(probability * power.size());

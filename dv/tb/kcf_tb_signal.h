@@ -113,6 +113,10 @@ double measure_evm2(const OfdmSource& source, int carrier,
 double measure_papr_db(const std::vector<Complex>& signal,
                        double probability);
 
+// The same on the samples alone, without interpolation
+double measure_sample_papr_db(const std::vector<Complex>& signal,
+                              double probability);
+
 double to_db(double ratio);
 
 }  // namespace kcf_tb

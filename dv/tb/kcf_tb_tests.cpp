@@ -13,16 +13,16 @@
 
 namespace kcf_tb {
 
+// =============================================================================
+// Shared helpers
+// =============================================================================
+
 namespace {
 
-constexpr uint64_t kWindowBeats = 8192;
 constexpr double kPi = 3.14159265358979323846;
-
-// =============================================================================
-// Helpers
-// =============================================================================
-
 const int kBandwidths[] = {20, 40, 50, 60, 80, 100};
+
+}  // namespace
 
 // Non-overlapping carriers inside plus and minus 0.45 Fs
 std::vector<CarrierSpec> random_carriers(Bench& bench, int count) {
@@ -107,6 +107,15 @@ void check_exact_latency(Bench& bench, uint64_t first, uint64_t last) {
   }
   bench.note("latency exact over " + std::to_string(last - first) + " beats");
 }
+
+CarrierSpec carrier_at(int bandwidth_mhz, double offset_hz) {
+  CarrierSpec carrier;
+  carrier.bandwidth_mhz = bandwidth_mhz;
+  carrier.offset_hz = offset_hz;
+  return carrier;
+}
+
+namespace {
 
 // =============================================================================
 // smoke
@@ -922,13 +931,6 @@ void test_recommit(TestContext& context) {
 // papr
 // =============================================================================
 
-CarrierSpec carrier_at(int bandwidth_mhz, double offset_hz) {
-  CarrierSpec carrier;
-  carrier.bandwidth_mhz = bandwidth_mhz;
-  carrier.offset_hz = offset_hz;
-  return carrier;
-}
-
 // Three carriers spread over 530 MHz with guard 32 in the large build, and one
 // 100 MHz carrier with guard 24 in the small one, keep the generators ahead of
 // the peaks. Over eight OFDM seeds the model dropped no peak in either build,
@@ -1096,6 +1098,16 @@ const std::vector<TestCase>& test_list() {
       {"recommit", 919, test_recommit},
       {"papr", 1010, test_papr},
       {"fairness", 1111, test_fairness},
+      {"papr_full", 1212, test_papr_full},
+      {"accuracy", 1313, test_accuracy},
+      {"burst_all", 1414, test_burst_all},
+      {"straddle", 1515, test_straddle},
+      {"reuse_stall", 1616, test_reuse_stall},
+      {"proto_reads", 1717, test_proto_reads},
+      {"latency_all", 1818, test_latency_all},
+      {"empty_commit", 1919, test_empty_commit},
+      {"stats_windows", 2020, test_stats_windows},
+      {"edge_cycles", 2121, test_edge_cycles},
   };
   return tests;
 }

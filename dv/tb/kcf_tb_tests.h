@@ -7,6 +7,7 @@
 #define KCF_TB_TESTS_H
 
 #include <cstdint>
+#include <deque>
 #include <memory>
 #include <string>
 #include <utility>
@@ -21,6 +22,7 @@ struct TestContext {
   Bench& bench;
   std::string prototype_file;
   uint64_t seed;
+  int estimate_seeds = 0;  // +estimate=N, runs the bare model on N seeds instead
 };
 
 struct TestCase {
@@ -94,6 +96,85 @@ class Scenario {
   size_t statistics_read_ = 0;
   int silenced_carrier_ = -1;
 };
+
+// =============================================================================
+// Bare model run
+// =============================================================================
+
+// The programming and stream of a scenario on a model of its own, one beat per
+// cycle, so that a test can place its stimulus before the run
+class Replay {
+ public:
+  explicit Replay(Scenario& scenario, bool collect = false);
+
+  kcf::Model& model() { return model_; }
+  uint64_t cycle() const { return cycle_; }
+  uint64_t beats() const { return next_beat_; }
+  const std::vector<Complex>& output() const { return output_; }
+
+  void apply(const std::vector<RegisterWrite>& writes);
+  void commit();
+  void idle(uint64_t cycles);
+
+  // The next beat of the scenario's record, with a power report of the window
+  // just ended when it carries a marker
+  void push(bool marker);
+  void push_until(uint64_t end_beat, const std::vector<uint64_t>& markers);
+  void flush();
+
+ private:
+  struct PowerBeat {
+    uint64_t cycle;
+    int tid;
+    uint32_t power;
+    bool last;
+  };
+
+  void advance();
+
+  Scenario& scenario_;
+  kcf::Model model_;
+  bool collect_;
+  uint64_t cycle_ = 0;
+  uint64_t next_beat_ = 0;
+  int64_t window_begin_ = -1;
+  std::deque<PowerBeat> power_;
+  std::vector<Complex> output_;
+};
+
+// =============================================================================
+// Shared helpers
+// =============================================================================
+
+constexpr uint64_t kWindowBeats = 8192;
+
+// Commit request to new weights, C_N, in cycles
+inline uint64_t normalize_cycles(const kcf::Config& config) {
+  return 155 + 136 * static_cast<uint64_t>(config.carriers);
+}
+
+std::vector<CarrierSpec> random_carriers(Bench& bench, int count);
+CarrierSpec one_carrier(Bench& bench, int bandwidth_mhz, double offset_hz);
+CarrierSpec carrier_at(int bandwidth_mhz, double offset_hz);
+int count_outcome(Bench& bench, int iteration, kcf::PeakOutcome outcome);
+void require(Bench& bench, bool condition, const std::string& what);
+void run_until_accepted(Scenario& scenario, uint64_t beats);
+void check_exact_latency(Bench& bench, uint64_t first, uint64_t last);
+
+// =============================================================================
+// Tests outside kcf_tb_tests.cpp
+// =============================================================================
+
+void test_papr_full(TestContext& context);
+void test_accuracy(TestContext& context);
+void test_burst_all(TestContext& context);
+void test_straddle(TestContext& context);
+void test_reuse_stall(TestContext& context);
+void test_proto_reads(TestContext& context);
+void test_latency_all(TestContext& context);
+void test_empty_commit(TestContext& context);
+void test_stats_windows(TestContext& context);
+void test_edge_cycles(TestContext& context);
 
 }  // namespace kcf_tb
 

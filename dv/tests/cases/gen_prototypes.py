@@ -45,9 +45,14 @@ def design(bandwidth_mhz, sample_rate):
     return codes.astype(np.int64)
 
 
-def phase_energy(codes):
-    # Half the energy at twice the rate, offset 256 left out
-    total = 1.0 + 2.0 * np.sum((codes / 32768.0) ** 2)
+def phase_energy(codes, bandwidth_mhz, sample_rate):
+    # Half the energy at twice the rate inside the occupied band, offset 256
+    # left out
+    p = np.concatenate((codes[::-1], [32768], codes)) / 32768.0
+    beta = occupied_hz(bandwidth_mhz) / (2.0 * sample_rate)
+    offsets = np.arange(-HALF, HALF + 1)
+    kernel = beta * np.sinc(beta * (offsets[:, None] - offsets[None, :]))
+    total = p @ kernel @ p
     code = int(round(0.5 * total / ENERGY_LSB))
     if not 0 < code <= ENERGY_MAX:
         raise ValueError("prototype energy out of range")
@@ -71,7 +76,7 @@ def write_build(build, directory):
              f"rate {int(sample_rate)}"]
     for bandwidth in sorted(RESOURCE_BLOCKS):
         codes = design(bandwidth, sample_rate)
-        energy = phase_energy(codes)
+        energy = phase_energy(codes, bandwidth, sample_rate)
         lines.append(f"proto {bandwidth} {RESOURCE_BLOCKS[bandwidth]} "
                      f"{energy}")
         lines.extend(f"{word:08x}" for word in words(codes))

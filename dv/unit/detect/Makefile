@@ -31,9 +31,11 @@ test_small: $(ROOT)/build/det-unit-small/Vkcf_detect
 	$< +seed=2 $(RUN)
 
 $(ROOT)/build/det-unit-large/Vkcf_detect: $(SOURCES) $(TB) $(HEADERS)
+	mkdir -p $(@D)
 	verilator $(VERILATOR_FLAGS) -CFLAGS "-O2 -I$(CURDIR)" \
 	  --Mdir $(@D) $(SOURCES) $(CURDIR)/$(TB)
 
 $(ROOT)/build/det-unit-small/Vkcf_detect: $(SOURCES) $(TB) $(HEADERS)
+	mkdir -p $(@D)
 	verilator $(VERILATOR_FLAGS) -DKCF_BUILD_SMALL -CFLAGS "-O2 -I$(CURDIR) -DKCF_BUILD_SMALL" \
 	  --Mdir $(@D) $(SOURCES) $(CURDIR)/$(TB)

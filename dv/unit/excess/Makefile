@@ -32,7 +32,9 @@ test_small: $(ROOT)/build/exc-unit-small/Vkcf_excess
 	$< +seed=2 $(ARGS)
 
 $(ROOT)/build/exc-unit-large/Vkcf_excess: $(SOURCES) $(TB) $(HEADERS)
+	mkdir -p $(@D)
 	verilator $(VERILATOR_FLAGS) --Mdir $(@D) $(SOURCES) $(TB)
 
 $(ROOT)/build/exc-unit-small/Vkcf_excess: $(SOURCES) $(TB) $(HEADERS)
+	mkdir -p $(@D)
 	verilator $(VERILATOR_FLAGS) -DKCF_BUILD_SMALL --Mdir $(@D) $(SOURCES) $(TB)

@@ -521,6 +521,8 @@ int main(int argc, char **argv) {
     worst = std::max(worst, bench.stats[k].max_error);
   }
   std::printf("  %-32s %9s        %.4f (bound %.1f)\n", "all", "", worst, ERROR_BOUND);
-  std::printf("%llu passed, %llu failed\n", (unsigned long long)bench.passed, (unsigned long long)bench.failed);
+  std::printf("correction cases checked: %llu, mismatches: %llu\n", (unsigned long long)bench.passed,
+              (unsigned long long)bench.failed);
+  std::printf("%d passed, %d failed\n", bench.failed == 0 ? 1 : 0, bench.failed == 0 ? 0 : 1);
   return bench.failed == 0 ? 0 : 1;
 }

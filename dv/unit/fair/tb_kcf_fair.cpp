@@ -11,42 +11,39 @@
 #include <vector>
 
 #include "Vkcf_fair.h"
+#include "fair_model.h"
 #include "fair_ref.h"
 #include "verilated.h"
 
 namespace {
 
 // -----------------------------------------------------------------------------
-// Build constants
+// Build constants and stimulus timing
 // -----------------------------------------------------------------------------
 
+using fairmodel::CarrierEntry;
+using fairmodel::Context;
+using fairmodel::Inputs;
+using fairmodel::Model;
+using fairmodel::kCarriers;
+using fairmodel::kDeadline;
+using fairmodel::kIterations;
+using fairmodel::kSlots;
+
 #ifdef KCF_BUILD_SMALL
-constexpr int kCarriers = 4;
-constexpr int kIterations = 2;
-constexpr int kLanes = 1;
-constexpr int kSlots = 8;
 constexpr int kLookahead = 33;
 constexpr int kPulsePre = 127;
 #else
-constexpr int kCarriers = 8;
-constexpr int kIterations = 3;
-constexpr int kLanes = 2;
-constexpr int kSlots = 16;
 constexpr int kLookahead = 17;
 constexpr int kPulsePre = 64;
 #endif
 
+// Corrections leave each iteration this many enables after their beat
 constexpr int kDetectLat = 24 + kLookahead;
 constexpr int kStartLat = kDetectLat + 4 + 40;
 constexpr int kIterationLat = kStartLat + 8 + kPulsePre + 3;
-constexpr int kSumDelay = (kIterations - 1) * kIterationLat + kStartLat;
-constexpr int kDeadline = 1024;
-constexpr int kDivCycles = 36;
-constexpr int kEstimateCycles = 41 + 81 * kCarriers;
-constexpr int kUpdateLoop = 115 + 92 * kCarriers;
-constexpr int kCommitLoop = 110 + 109 * kCarriers;
-constexpr int kNormCycles = 27 * kCarriers + 44;
-constexpr uint64_t kSumMax = (uint64_t(1) << 48) - 1;
+static_assert((kIterations - 1) * kIterationLat + kStartLat == fairmodel::kSumDelay,
+              "the last correction of a window arrives D_S enables after its end");
 
 constexpr int kCsqBits = 28;
 constexpr int kCtxBits = 26;
@@ -86,276 +83,6 @@ uint64_t get(const VlWide<N>& port, int lsb, int width) {
     value |= uint64_t((port[pos / 32] >> (pos % 32)) & 1) << b;
   }
   return value;
-}
-
-struct CarrierEntry {
-  bool enable = false;
-  uint32_t slot = 0;
-  uint32_t budget = 0;
-  uint32_t offset = 0;
-};
-
-struct Context {
-  bool enable = false;
-  bool bank = false;
-  bool bank_valid = false;
-};
-
-// -----------------------------------------------------------------------------
-// Cycle model of the specification
-// -----------------------------------------------------------------------------
-
-struct Record {
-  std::vector<fairref::BankCarrier> carrier = std::vector<fairref::BankCarrier>(kCarriers);
-};
-
-struct Model {
-  // Visible results
-  std::vector<uint32_t> power = std::vector<uint32_t>(kCarriers, 0);
-  std::vector<int64_t> evm = std::vector<int64_t>(kCarriers, 0);
-  std::vector<int64_t> logw = std::vector<int64_t>(kCarriers, 0);
-  std::vector<uint32_t> weight = std::vector<uint32_t>(kCarriers, 0);
-  bool missing = false;
-  bool quiet = false;
-  bool zero = false;
-  bool sideband = false;
-
-  // Window tracking
-  uint64_t sum[2] = {0, 0};
-  uint32_t length[2] = {0, 0};
-  int track = kSumDelay + 1;
-  int ended = 0;
-  int64_t capture_at = -1;
-
-  // Measured window
-  bool measured = false;
-  uint64_t hold_sum = 0;
-  uint32_t hold_length = 0;
-  Record hold;
-  bool sum_ready = false;
-  Record bank[2];
-
-  // Reports
-  std::vector<uint32_t> snapshot = std::vector<uint32_t>(kCarriers, 0);
-  int since = kDeadline + 1;
-  bool after = true;
-  bool got = false;
-  bool closed = false;
-
-  // Programs
-  bool pending = false;
-  int64_t loop_end = -1;   // cycle of the last busy loop cycle
-  int64_t math_end = -1;   // cycle of the engine's result
-  int64_t evm_at = -1;
-  int64_t weight_at = -1;
-  std::vector<bool> evm_mask;
-  std::vector<int64_t> evm_next;
-  std::vector<int64_t> logw_next;
-  std::vector<uint32_t> weight_next;
-  uint64_t updates = 0;
-  uint64_t full_updates = 0;
-  uint64_t commits = 0;
-  uint64_t missing_count = 0;
-  uint64_t quiet_count = 0;
-  uint64_t zero_count = 0;
-};
-
-struct Inputs {
-  bool en = false;
-  bool window_start = false;
-  int in_win = 0;
-  bool csq_valid[kIterations] = {};
-  int csq_win[kIterations] = {};
-  uint32_t csq[kIterations] = {};
-  bool pwr_valid = false;
-  bool pwr_last = false;
-  int pwr_carrier = 0;
-  uint32_t pwr_power = 0;
-  bool commit_request = false;
-  bool commit_open = false;
-  bool pass_start = false;
-  int pass_bank = 0;
-  Context ctx[2];
-  std::vector<CarrierEntry> active = std::vector<CarrierEntry>(kCarriers);
-  std::vector<CarrierEntry> shadow = std::vector<CarrierEntry>(kCarriers);
-  std::vector<uint32_t> energy = std::vector<uint32_t>(kSlots, 0);
-  fairref::Controls controls;
-};
-
-fairref::BankCarrier bank_entry(const CarrierEntry& entry, uint32_t weight,
-                                const std::vector<uint32_t>& energy) {
-  return {entry.enable, weight, energy[entry.slot % kSlots], entry.budget};
-}
-
-// One clock edge of the model, with the inputs of the cycle before it
-void model_edge(Model& m, const Inputs& in, int64_t cycle, bool& update_request) {
-  update_request = false;
-
-  // Program results that land in this cycle
-  bool engine_take = false;
-  if (m.math_end == cycle && !in.commit_request) engine_take = true;
-  const bool evm_take = (m.evm_at == cycle) && !in.commit_request;
-  if (in.commit_request) {
-    m.evm_at = -1;
-    m.math_end = -1;
-    m.weight_at = -1;
-  }
-
-  // Correction sums and lengths
-  bool capture = (m.capture_at == cycle);
-  if (in.en) {
-    for (int i = 0; i < kIterations; i++) {
-      if (in.csq_valid[i]) m.sum[in.csq_win[i]] = std::min(kSumMax, m.sum[in.csq_win[i]] + in.csq[i]);
-    }
-  }
-
-  // Report handling
-  const bool take_index = in.pwr_valid && in.pwr_carrier < kCarriers;
-  std::vector<uint32_t> power_next = m.power;
-  if (take_index) power_next[in.pwr_carrier] = in.pwr_power;
-  const bool report_end = in.pwr_valid && in.pwr_last;
-  const bool deadline = (m.since == kDeadline);
-
-  // Decision and start, from the state before the edge
-  const bool decided = m.after || m.got;
-  const bool present = m.after ? m.closed : m.got;
-  const bool pair = m.sum_ready && decided;
-  bool zero_power = false;
-  for (int k = 0; k < kCarriers; k++) {
-    if (in.active[k].enable && m.snapshot[k] == 0) zero_power = true;
-  }
-  const bool loop_busy = m.loop_end >= cycle;
-  const bool math_live = m.math_end >= cycle;
-  const bool start_update = m.pending && !loop_busy && !math_live && !in.commit_request;
-
-  const bool new_missing = pair && m.measured && !present;
-  const bool new_quiet = pair && m.measured && present && m.hold_sum == 0;
-  const bool new_zero = pair && m.measured && present && zero_power;
-
-  if (start_update) {
-    fairref::UpdateIn u;
-    u.correction = m.hold_sum;
-    u.beats = m.hold_length;
-    u.lanes = kLanes;
-    u.bank = m.hold.carrier;
-    u.power = m.snapshot;
-    u.in_force.resize(kCarriers);
-    for (int k = 0; k < kCarriers; k++) u.in_force[k] = in.active[k].enable;
-    u.controls = in.controls;
-    u.commit_pending = in.commit_open;
-    u.logw = m.logw;
-    const fairref::UpdateOut out = fairref::update(u);
-    m.evm_mask = out.measured;
-    m.evm_next = out.evm;
-    m.evm_at = cycle + kEstimateCycles;
-    m.updates++;
-    if (out.full) {
-      update_request = true;
-      m.full_updates++;
-      m.loop_end = cycle + kUpdateLoop;
-      m.math_end = m.loop_end + kNormCycles;
-      m.logw_next = out.logw;
-      m.weight_next = out.weight;
-    } else {
-      m.loop_end = cycle + kEstimateCycles + 1;
-    }
-  }
-  if (in.commit_request) {
-    fairref::CommitIn c;
-    c.in_force.resize(kCarriers);
-    c.committed.resize(kCarriers);
-    for (int k = 0; k < kCarriers; k++) {
-      c.in_force[k] = {in.active[k].enable, in.active[k].budget, in.energy[in.active[k].slot % kSlots]};
-      c.committed[k] = {in.shadow[k].enable, in.shadow[k].budget, in.energy[in.shadow[k].slot % kSlots]};
-    }
-    c.power = m.snapshot;
-    c.controls = in.controls;
-    c.logw = m.logw;
-    const fairref::CommitOut out = fairref::commit(c);
-    m.loop_end = cycle + kCommitLoop;
-    m.math_end = m.loop_end + kNormCycles;
-    m.logw_next = out.logw;
-    m.weight_next = out.weight;
-    m.commits++;
-  }
-
-  // Registered state
-  if (evm_take) {
-    for (int k = 0; k < kCarriers; k++) {
-      if (m.evm_mask[k]) m.evm[k] = m.evm_next[k];
-    }
-  }
-  if (engine_take) {
-    m.logw = m.logw_next;
-    m.weight = m.weight_next;
-  }
-
-  m.missing = new_missing;
-  m.quiet = new_quiet;
-  m.zero = new_zero;
-  m.missing_count += new_missing;
-  m.quiet_count += new_quiet;
-  m.zero_count += new_zero;
-  m.sideband = in.pwr_valid && !take_index;
-
-  if (report_end && !m.got) m.snapshot = power_next;
-  m.power = power_next;
-  if (deadline) {
-    m.closed = m.got || report_end;
-    m.got = false;
-  } else if (report_end) {
-    m.got = true;
-  }
-
-  if (capture) {
-    const Context& ctx = in.ctx[m.ended];
-    m.measured = ctx.bank_valid && ctx.enable;
-    m.hold_sum = m.sum[m.ended];
-    m.hold_length = m.length[m.ended];
-    m.hold = m.bank[ctx.bank];
-    m.sum[m.ended] = 0;
-  }
-  if (in.en && in.window_start) {
-    m.sum_ready = false;
-  } else if (capture) {
-    m.sum_ready = true;
-  } else if (pair) {
-    m.sum_ready = false;
-  }
-  if (in.en && in.window_start) {
-    m.pending = false;
-  } else if (pair && m.measured && present && m.hold_sum != 0) {
-    m.pending = true;
-  } else if (start_update) {
-    m.pending = false;
-  }
-
-  if (in.pass_start) {
-    for (int k = 0; k < kCarriers; k++) {
-      const CarrierEntry& entry = in.commit_open ? in.shadow[k] : in.active[k];
-      m.bank[in.pass_bank].carrier[k] = bank_entry(entry, m.weight[k], in.energy);
-    }
-  }
-
-  if (in.en && in.window_start) {
-    m.since = 1;
-    m.after = false;
-  } else {
-    if (m.since <= kDeadline) m.since++;
-    if (deadline) m.after = true;
-  }
-
-  if (in.en) {
-    if (in.window_start) {
-      m.track = 1;
-      m.ended = 1 - in.in_win;
-      m.length[in.in_win] = 1;
-    } else {
-      if (m.track == kSumDelay) m.capture_at = cycle + 3;
-      if (m.track <= kSumDelay) m.track++;
-      if (m.length[in.in_win] != 0xFFFFFF) m.length[in.in_win]++;
-    }
-  }
 }
 
 // -----------------------------------------------------------------------------
@@ -654,9 +381,9 @@ struct Bench {
       top.contextp()->timeInc(1);
       top.eval();
       const bool update_request = top.update_request;
-      bool expected_request = false;
-      model_edge(model, in, cycle, expected_request);
-      if (update_request != expected_request) fail("update_request");
+      const fairmodel::Step step = fairmodel::decide(model, in, cycle);
+      if (update_request != step.update_request) fail("update_request");
+      fairmodel::advance(model, in, cycle, step);
       build_step(update_request);
       drive();
       top.eval();

@@ -5,20 +5,21 @@ tests use until the specification settles it.
 
 ## Top-level testbench
 
-1. **Prototype energy.** The requirements describe E_k as the in-band energy
-   of the prototype, while the section on prototype energy defines
-   SLOT_ENERGY as the whole energy of one phase. For a 20 MHz prototype at
-   983.04 Msps the two differ by about 0.3 dB, which matters against the
-   0.5 dB target of the EVM estimate. The tests program the value of the
-   formula in the specification.
-2. **Report length.** A power report has one beat per carrier, but it is not
-   stated whether that means every carrier of the build or only the enabled
-   ones. The tests send one beat per carrier of the build, in index order,
-   with zero power for carriers that carry no signal.
-3. **Window length for the targets.** The fairness target counts windows but
+1. **Window length for the targets.** The fairness target counts windows but
    does not fix their length. The tests use one OFDM symbol per window
    (16384 beats in both builds), so that each window's EVM is measured on
    whole symbols.
+2. **PROTO_DATA wait.** The register access rules say that a PROTO_DATA
+   access "waits for an idle cycle of the prototype memory port (at most four
+   cycles)". The tests read this as at most four wait cycles, so pready comes
+   in the fifth access cycle at the latest. The block takes three wait cycles
+   with the port idle and four during a pass, which breaks the other reading
+   of four access cycles.
+3. **Reference of the PAPR target.** The threshold is set 7 dB above the RMS
+   of the input, while the PAPR of the output is measured against the mean
+   power of the output, which cancellation lowers by about 0.07 dB with
+   carriers that fill the band. The tests compare the measured PAPR with
+   7.0 dB.
 
 ## Reference model
 
@@ -33,18 +34,17 @@ tests use until the specification settles it.
    FLAGS.SHORT_WINDOW is the acceptance of the marker or its entry into the
    pipeline. The model accepts the flag from the second cycle after the
    acceptance to the fourth cycle after the entry.
-4. **Writes beside a window start.** CTRL.COMMIT reads 1 until the second
-   cycle after the window start that takes the commit. It is not stated
-   whether a commit or shadow write whose access cycle lies between the two
-   counts the commit as pending. The model flags such a write as a hazard and
-   otherwise decides every write on the register file as it holds in the
-   access cycle.
-5. **Publication and statistics clear.** The model reads "shows from the
-   second cycle after the pipeline step" as reads whose setup cycle is that
-   cycle or later, like a window start. A STATS_CLEAR write and a
-   publication meet in one cycle when the access cycle of the write is the
-   cycle after the step. The block shows the publication one cycle earlier
-   (failure F6).
+4. **Writes beside a window start.** Settled: a window start now holds in
+   the register file from the cycle after it, so there is no cycle in which
+   the commit is taken but CTRL.COMMIT still reads 1. A commit or shadow
+   write whose access cycle is the window start finds the commit pending, and
+   a later one does not. The model decides every write on the register file
+   of its access cycle, as the STATS_CLEAR rule implies, and flags such a
+   write only where a stall leaves the cycle of the window start open.
+5. **Publication and statistics clear.** Settled: a publication shows to
+   reads whose setup cycle is the cycle after the publishing step, and a
+   STATS_CLEAR whose access cycle is that step meets it. The model follows
+   the new text, and failure F6 is closed.
 6. **Report of a window that is not measured.** Updates and commits read
    the latest report "taken as the report of a window". The model matches
    reports to every window, measured or not, so a report of a window without
