@@ -83,7 +83,7 @@ include syn/synth.mk
 
 # Planted faults, each applied to a copy of the tree by scripts/mutants.py
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --jobs 3
 
 # The test that a mutant row names, run inside the mutant's copy
 mutant_test:
@@ -92,7 +92,7 @@ mutant_test:
 	  unit_excess) $(MAKE) --no-print-directory -C dv/unit/excess test_large test_small ;; \
 	  unit_synth)  $(MAKE) --no-print-directory -C dv/unit/synth test_large test_small ;; \
 	  unit_fair)   $(MAKE) --no-print-directory -C dv/unit/fair test_large test_small ;; \
-	  top_*)       $(MAKE) --no-print-directory test_small TESTS=$(MUTANT_TEST:top_%=%) && \
+	  top_*)       $(MAKE) --no-print-directory test_small TB_JOBS=1 TESTS=$(MUTANT_TEST:top_%=%) && \
 	               $(MAKE) --no-print-directory test_large TESTS=$(MUTANT_TEST:top_%=%) ;; \
 	  *) echo "unknown mutant test $(MUTANT_TEST)" >&2; exit 2 ;; \
 	esac

@@ -24,18 +24,23 @@ which also binds a small hook into each testbench top. Its final block writes
 the coverage database of the run through ``dv/kcf_cover_dump.cpp``, because
 the testbenches do not write it themselves.
 
-The runs below contribute to the figures. Each is built and run in both
-builds.
+The runs in the table below contribute to the figures. Each is built and
+run in both builds.
 
 ========================  ===================================================
 Run                       Content
 ========================  ===================================================
 Top-level tests           Every test that ``kcf_tb +list`` names
-unit_detect               Detection testbench (``dv/unit/detect``)
-unit_excess               Correction testbench (``dv/unit/excess``)
-Control unit tests        Window control, synthesis, normalization and
-                          weight arithmetic testbenches (``dv/unit/synth``)
+Unit tests                Every unit testbench directory that the test
+                          target runs (``UNIT_DIRS`` of the Makefile), with
+                          its own ``test_large`` and ``test_small`` targets
 ========================  ===================================================
+
+A unit testbench is built through its own makefile, with the coverage flags
+added to its Verilator command and its build directory moved under
+``build/cov-bin``. Its model must run its final blocks (``final()``) before
+the program ends, because that is where the hook writes the data. A
+testbench that leaves no data fails the target.
 
 Only the data of a run that passed is used. A top-level test on the
 known-failures list still runs, but its data is left out, because the model
@@ -69,52 +74,59 @@ merged data, the annotated sources and the summary to ``build/cov-report``.
 The steps can also be run alone with ``make coverage-top``, ``make
 coverage-unit`` and ``make coverage-report``, in that order.
 
-A run from a clean tree takes 523 s on one machine with two compile jobs,
-of which about 450 s is compilation of the instrumented models. The
-top-level tests take 35 s and the unit tests about 50 s.
+A run from a clean tree takes about 10 minutes with two compile jobs, and
+about 8 minutes of that is the compilation of the ten instrumented models.
+The top-level tests of both builds take 40 s with two tests at a time, and
+the unit testbenches take 25 s. A second run reuses every model whose
+sources did not change.
 
 *******
 Results
 *******
 
-The figures per module are given in the table below. They were measured with
-every top-level test that passes in both builds (smoke, random, full_scale,
-burst, reset_mid, latency, window_enable, swap_in_flight, regs and papr) and
-with every unit testbench. The two known failures, recommit and fairness, did
-not contribute.
+The figures per module are given in the table below. They were measured
+with the 19 top-level tests that pass in each build and with the detection
+and correction unit testbenches. The known failures (fairness, papr_full and
+proto_reads) did not contribute. The control unit testbenches of
+``dv/unit/synth`` did not build, because their source list lacks the weight
+loop modules, and the weight loop testbench of ``dv/unit/fair`` is not yet in
+the unit list, so neither contributed.
 
-================  ===================  ===================
-Module            Lines                Branches
-================  ===================  ===================
-kcf_alloc         62/62 (100%)         36/36 (100%)
-kcf_axis_slice    8/8 (100%)           8/8 (100%)
-kcf_cancel        67/67 (100%)         16/16 (100%)
-kcf_cpg           1/1 (100%)           2/2 (100%)
-kcf_cpg_gen       70/70 (100%)         34/34 (100%)
-kcf_cpg_sum       5/5 (100%)           2/2 (100%)
-kcf_ctrl          5/5 (100%)           2/2 (100%)
-kcf_delay         17/17 (100%)         32/32 (100%)
-kcf_detect        73/73 (100%)         20/20 (100%)
-kcf_detect_guard  18/18 (100%)         6/6 (100%)
-kcf_excess        52/54 (96.3%)        41/42 (97.6%)
-kcf_excess_mul    4/4 (100%)           4/4 (100%)
-kcf_fair          6/6 (100%)           10/10 (100%)
-kcf_fair_math     107/107 (100%)       34/34 (100%)
-kcf_halfband      43/43 (100%)         15/15 (100%)
-kcf_iteration     3/3 (100%)           2/2 (100%)
-kcf_ram_1p        1/1 (100%)           4/4 (100%)
-kcf_ram_1r1w      2/2 (100%)           4/4 (100%)
-kcf_recip         13/13 (100%)         10/10 (100%)
-kcf_regs          159/159 (100%)       51/52 (98.1%)
-kcf_rsqrt         13/13 (100%)         12/12 (100%)
-kcf_rst_sync      1/1 (100%)           2/2 (100%)
-kcf_stats         64/64 (100%)         11/12 (91.7%)
-kcf_synth         58/58 (100%)         34/34 (100%)
-kcf_synth_dp      91/93 (97.8%)        23/24 (95.8%)
-kcf_top           6/6 (100%)           4/4 (100%)
-kcf_window        38/46 (82.6%)        14/14 (100%)
-**All**           **987/999 (98.8%)**  **433/437 (99.1%)**
-================  ===================  ===================
+================  =====================  ===================
+Module            Lines                  Branches
+================  =====================  ===================
+kcf_alloc         62/62 (100%)           36/36 (100%)
+kcf_axis_slice    8/8 (100%)             8/8 (100%)
+kcf_cancel        67/67 (100%)           16/16 (100%)
+kcf_cpg           1/1 (100%)             2/2 (100%)
+kcf_cpg_gen       70/70 (100%)           34/34 (100%)
+kcf_cpg_sum       5/5 (100%)             2/2 (100%)
+kcf_ctrl          5/5 (100%)             2/2 (100%)
+kcf_delay         17/17 (100%)           32/32 (100%)
+kcf_detect        73/73 (100%)           20/20 (100%)
+kcf_detect_guard  18/18 (100%)           6/6 (100%)
+kcf_excess        52/54 (96.3%)          41/42 (97.6%)
+kcf_excess_mul    4/4 (100%)             4/4 (100%)
+kcf_fair          55/57 (96.5%)          60/62 (96.8%)
+kcf_fair_div      23/23 (100%)           12/12 (100%)
+kcf_fair_log      24/24 (100%)           10/10 (100%)
+kcf_fair_loop     252/259 (97.3%)        62/66 (93.9%)
+kcf_fair_math     107/107 (100%)         34/34 (100%)
+kcf_halfband      43/43 (100%)           15/15 (100%)
+kcf_iteration     3/3 (100%)             2/2 (100%)
+kcf_ram_1p        1/1 (100%)             4/4 (100%)
+kcf_ram_1r1w      2/2 (100%)             4/4 (100%)
+kcf_recip         13/13 (100%)           10/10 (100%)
+kcf_regs          159/159 (100%)         51/52 (98.1%)
+kcf_rsqrt         13/13 (100%)           12/12 (100%)
+kcf_rst_sync      1/1 (100%)             2/2 (100%)
+kcf_stats         64/64 (100%)           11/12 (91.7%)
+kcf_synth         58/60 (96.7%)          33/34 (97.1%)
+kcf_synth_dp      91/93 (97.8%)          23/24 (95.8%)
+kcf_top           6/6 (100%)             4/4 (100%)
+kcf_window        46/46 (100%)           14/14 (100%)
+**All**           **1343/1358 (98.9%)**  **566/577 (98.1%)**
+================  =====================  ===================
 
 **********
 Exclusions
@@ -161,32 +173,60 @@ Uncovered points
 The points that no test reaches are listed in the table below, with the
 stimulus that would reach each of them.
 
-=====================================================  ==============================================
-Point                                                  Stimulus that would reach it
-=====================================================  ==============================================
-kcf_excess, saturating arms of the correction          A unit_excess request with a center component
-                                                       near the 18-bit limit (beyond 1.8 x 2^16),
-                                                       neighbours that give the largest parabola
-                                                       scaling and T = 0. The top level cannot reach
-                                                       it, because detection samples stay within 2.55
-                                                       of full scale.
-kcf_synth_dp, saturating arms of ``sat16``             None found. The weights of the carriers in use
-                                                       sum to 2^17, and prototype and oscillator
-                                                       magnitudes are at most one, so a coefficient
-                                                       stays within 2^14. A proof of that bound would
-                                                       make it an exclusion.
-kcf_regs, waiting arm of the prototype access          An APB read or write of PROTO_DATA while a
-                                                       build fetches prototypes, that is within the
-                                                       first few hundred cycles after CTRL.COMMIT is
-                                                       written.
-kcf_stats, saturation of a total                       A total register reaching 2^32 - 1. This takes
-                                                       about 2^32 events and is out of reach of
-                                                       simulation.
-kcf_window, start with a pulse for the table in force  A pulse built for the table in force without a
-                                                       pending commit, which is the per-window
-                                                       rebuild of the fairness loop. It is reached
-                                                       once the fairness test passes.
-=====================================================  ==============================================
+===============================================  ==============================================
+Point                                            Stimulus that would reach it
+===============================================  ==============================================
+kcf_excess, saturating arms of the correction    A unit_excess request with a center component
+                                                 beyond 1.8 x 2^16, neighbours that give the
+                                                 largest parabola scaling and T = 0. The top
+                                                 level cannot reach it, because detection
+                                                 samples stay within 2.55 of full scale. The
+                                                 arms end in a return, so they read zero even
+                                                 when taken.
+kcf_synth_dp, saturating arms of ``sat16``       None found. The weights of the carriers in use
+                                                 sum to 2^17, and prototype and oscillator
+                                                 magnitudes are at most one, so a coefficient
+                                                 stays within 2^14. A proof of that bound would
+                                                 make it an exclusion. The arms end in a
+                                                 return.
+kcf_fair, window term of ``term``                Taken by every test with peaks. The arm ends
+                                                 in a return, so it reads zero.
+kcf_fair, saturation of the correction sum       A window whose squared corrections add up to
+                                                 2^48, about 2^22 full-size corrections in one
+                                                 window. This is out of reach of simulation.
+kcf_fair, saturation of the window length        A window longer than 2^24 - 1 beats.
+kcf_fair_loop, three arms of ``accumulate``      Taken by every weight update. The arms end in
+                                                 a return, so they read zero.
+kcf_fair_loop, floor of ``clamp``                A log weight driven below FAIR_FLOOR, for
+                                                 example a carrier whose EVM stays far below
+                                                 its budget while the others exceed theirs.
+kcf_fair_loop, limits of the EVM estimate        An EVM estimate outside the Q8.8 range, which
+                                                 needs a carrier power or an injected noise at
+                                                 the end of its range, such as a carrier that
+                                                 reports a power of one LSB.
+kcf_fair_loop, limits of the controller error    A move about the midpoint beyond 2^22 in the
+                                                 units of the controller, that is carriers
+                                                 whose EVM-to-budget ratios lie very far apart.
+kcf_fair_loop, placement without a known weight  A commit in which a carrier enabled in both
+                                                 tables has a budget of zero or a slot of zero
+                                                 energy in either table.
+kcf_regs, waiting arm of the prototype access    An APB read or write of PROTO_DATA while a
+                                                 build fetches prototypes, that is within the
+                                                 first few hundred cycles after CTRL.COMMIT is
+                                                 written.
+kcf_stats, saturation of a total                 A total register reaching 2^32 - 1. This takes
+                                                 about 2^32 events and is out of reach of
+                                                 simulation.
+kcf_synth, abandoned pass                        A window start while a build is past its
+                                                 weights, in the bank wait, the pulse pass or
+                                                 the drain, for example a marker a few hundred
+                                                 cycles after a commit once its normalization
+                                                 has finished.
+kcf_synth, bank wait                             A build whose target bank is still held, for
+                                                 example a commit right after a window start
+                                                 while pulses of the previous window are in
+                                                 flight under backpressure.
+===============================================  ==============================================
 
 ************
 Cover points
@@ -200,37 +240,37 @@ the count is that of the least frequent one.
 ==================================================  =============================  =====  =========================
 Cover point                                         Statements                     Hits   Reached by
 ==================================================  =============================  =====  =========================
-Qualified peak in each detection position           ``c_peak_position_0`` to       13459  unit_detect and every
+Qualified peak in each detection position           ``c_peak_position_0`` to       17408  unit_detect and every
                                                     ``c_peak_position_3``                 top-level test
-Peak qualified only by the parabolic height         ``c_peak_parabola_only``       6354   unit_detect, random and
+Peak qualified only by the parabolic height         ``c_peak_parabola_only``       10700  unit_detect, random and
                                                                                           others
-Two peaks closer than the guard across a lane edge  ``c_guard_pair_lane_edge``     5106   unit_detect, random and
+Two peaks closer than the guard across a lane edge  ``c_guard_pair_lane_edge``     6666   unit_detect, straddle and
                                                                                           others (large build)
-Two peaks closer than the guard across a beat edge  ``c_guard_pair_beat_edge``     24830  unit_detect, random and
+Two peaks closer than the guard across a beat edge  ``c_guard_pair_beat_edge``     29233  unit_detect, straddle and
                                                                                           others
-Merged peak                                         ``c_merged_peak``              3473   random, burst and others
-Dropped peak with every generator busy              ``c_dropped_peak``             2509   burst, full_scale,
-                                                                                          swap_in_flight,
-                                                                                          window_enable
-Generator reused on the first free beat             ``c_reuse_first_free``         226    burst, random and others
-Start in each lane and phase                        ``c_start_lane_0_phase_0`` to  2406   random and others
+Merged peak                                         ``c_merged_peak``              6941   random, burst and others
+Dropped peak with every generator busy              ``c_dropped_peak``             6000   burst, burst_all and
+                                                                                          others
+Generator reused on the first free beat             ``c_reuse_first_free``         619    burst, reuse_stall and
+                                                                                          others
+Start in each lane and phase                        ``c_start_lane_0_phase_0`` to  4477   random and others
                                                     ``c_start_lane_1_phase_1``
 Saturation in cancellation                          ``c_saturation``               1854   full_scale
-Window start with a complete pulse                  ``c_start_with_pulse``         64     smoke, swap_in_flight and
+Window start with a complete pulse                  ``c_start_with_pulse``         95     smoke, swap_in_flight and
                                                                                           others
-Window start with a build in progress               ``c_start_while_building``     6      control unit test only
-Commit with no enabled carrier                      ``c_commit_empty_table``       4      regs, control unit test
-Marker inside the minimum window                    ``c_short_window_marker``      12     regs, control unit test
+Window start with a build in progress               ``c_start_while_building``     2      latency_all
+Commit with no enabled carrier                      ``c_commit_empty_table``       6      regs, empty_commit
+Marker inside the minimum window                    ``c_short_window_marker``      2      regs
 Shadow write while a commit is pending              ``c_shadow_write_pending``     4      regs
 Prototype write to a slot in use                    ``c_proto_write_in_use``       4      regs
-Backpressure for more than one pulse length         ``c_long_backpressure``        5543   latency, swap_in_flight
+Backpressure for more than one pulse length         ``c_long_backpressure``        41793  swap_in_flight, latency,
+                                                                                          latency_all, reuse_stall
 Reset with pulses running and a build in progress   ``c_reset_in_operation``       2      reset_mid
 ==================================================  =============================  =====  =========================
 
 Every cover point was hit. The window start with a build in progress is
-reached only by the control unit testbench, not by swap_in_flight, which the
-test plan names for it. A top-level test reaches it by starting a window
-within the normalization time after CTRL.COMMIT is written.
+reached by latency_all, not by swap_in_flight, which the test plan names for
+it.
 
 The cover statements are defined as follows where the name alone leaves room.
 
@@ -260,3 +300,10 @@ Toggle, expression and state machine coverage are not collected. The
 synthesized netlist and the formal proofs do not contribute to the figures.
 The data of a test that fails, including the known failures, is not used, so
 the code that only those tests reach counts as uncovered.
+
+Verilator 5.052 does not count an arm of an ``if`` or ``case`` inside a
+function when the arm ends in a ``return``. Such an arm reads zero however
+often it runs. This was confirmed on a small module. It affects ``saturate`` in kcf_excess
+and kcf_halfband, ``sat16`` in kcf_synth_dp, ``term`` in kcf_fair and
+``accumulate`` in kcf_fair_loop. Functions with one assignment per arm and a
+single return at the end are counted normally.

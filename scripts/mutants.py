@@ -9,6 +9,7 @@
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -158,53 +159,60 @@ def draw(count):
                           new.strip(), UNIT_TEST[unit]])
 
 
-def run(ids):
+def run_one(row):
+    work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        # The line may have moved; it is gone only if its text is
+        matches = [n for n, text in enumerate(lines) if row["old"] in text]
+        if len(matches) != 1:
+            return "line-gone"
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    proc = subprocess.run(["make", "-C", work, "mutant_test",
+                           "MUTANT_TEST=" + row["test"]],
+                          capture_output=True, text=True)
+    output = proc.stdout + proc.stderr
+    with open(work + ".log", "w") as handle:
+        handle.write(output)
+    shutil.rmtree(work, ignore_errors=True)
+    # A fault that stops Verilator or the compiler is no kill
+    if re.search(r"%Error-|Exiting due to|\berror: ", output):
+        return "build-error"
+    return "killed" if proc.returncode != 0 else "survived"
+
+
+def run(ids, jobs):
     with open(TABLE) as handle:
         body = [line for line in handle if not line.startswith("#")]
-    rows = list(csv.DictReader(body, delimiter="\t"))
+    rows = [row for row in csv.DictReader(body, delimiter="\t")
+            if not ids or row["id"] in ids]
     os.makedirs(os.path.dirname(RESULTS), exist_ok=True)
-    results = []
-    for row in rows:
-        if ids and row["id"] not in ids:
-            continue
-        work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns(
-            "build", ".git"))
-        target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            lines = handle.readlines()
-        index = int(row["line"]) - 1
-        if index >= len(lines) or row["old"] not in lines[index]:
-            # The line may have moved; it is gone only if its text is
-            matches = [n for n, text in enumerate(lines) if row["old"] in text]
-            if len(matches) != 1:
-                results.append((row["id"], "line-gone"))
-                print(row["id"], row["file"], "line-gone", flush=True)
-                continue
-            index = matches[0]
-        lines[index] = lines[index].replace(row["old"], row["new"], 1)
-        with open(target, "w") as handle:
-            handle.writelines(lines)
-        proc = subprocess.run(["make", "-C", work, "mutant_test",
-                               "MUTANT_TEST=" + row["test"]],
-                              capture_output=True, text=True)
-        tail = proc.stdout[-2000:] + proc.stderr[-2000:]
-        if "MUTANT-BUILD-ERROR" in tail:
-            verdict = "build-error"
-        elif proc.returncode != 0:
-            verdict = "killed"
-        else:
-            verdict = "survived"
-        results.append((row["id"], verdict))
-        print(row["id"], row["file"], verdict, flush=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_one, row): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            results[row["id"]] = future.result()
+            print(row["id"], row["file"], row["test"], results[row["id"]],
+                  flush=True)
     with open(RESULTS, "w") as handle:
-        for ident, verdict in results:
-            handle.write(ident + "\t" + verdict + "\n")
-    survivors = [r for r in results if r[1] == "survived"]
-    print("mutants: %d killed, %d survived, %d other" % (
-        sum(1 for r in results if r[1] == "killed"), len(survivors),
-        sum(1 for r in results if r[1] not in ("killed", "survived"))))
+        for row in rows:
+            handle.write(row["id"] + "\t" + results[row["id"]] + "\n")
+    killed = sum(1 for v in results.values() if v == "killed")
+    survived = [i for i, v in results.items() if v == "survived"]
+    other = len(results) - killed - len(survived)
+    print("mutants: %d killed, %d survived, %d did not build or lost their line"
+          % (killed, len(survived), other))
+    print("%d passed, %d failed" % (killed, len(survived)))
+    return 1 if survived else 0
 
 
 def main():
@@ -212,11 +220,12 @@ def main():
     parser.add_argument("command", choices=["draw", "run"])
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--ids", default="")
+    parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count)
     else:
-        run([i for i in args.ids.split(",") if i])
+        sys.exit(run([i for i in args.ids.split(",") if i], args.jobs))
 
 
 if __name__ == "__main__":
