@@ -48,7 +48,7 @@ $(BUILDS:%=elab-%): elab-%: rtl/kcf_%.f scripts/elab.ys
 # Tests
 # -----------------------------------------------------------------------------
 
-UNIT_DIRS := dv/unit/detect dv/unit/excess dv/unit/synth
+UNIT_DIRS := dv/unit/detect dv/unit/excess dv/unit/synth dv/unit/fair
 
 include dv/tests.mk
 

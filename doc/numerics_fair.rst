@@ -289,22 +289,38 @@ Commit request to new weights, C_N            155 + 136 K  1243   699
 ============================================  ===========  =====  =====
 
 D_S is the number of enables from a beat at the pipeline input to its arrival
-at the correction output of the last iteration. For an update that starts in
-cycle u, CAR_EVM shows the new estimates from cycle u + C_E. An update that
-moves the log weights sets STATUS.BUILDING from cycle u + 1, shows its log
-weights and linear weights in CAR_LOGW and CAR_WEIGHT from cycle u + C_U, and
-then builds the pulse in the same way as a commit. For a CTRL write that sets
-CTRL.COMMIT in access cycle a, the commit request is made in cycle a + 2, and
-the placed log weights and all linear weights appear together in cycle
-a + 2 + C_N. A commit whose table has no enabled carrier sets every weight to
-zero in the same cycle.
+at the correction output of the last iteration.
+
+The events of a commit whose CTRL write has its access cycle in cycle a, and of
+an update that starts in cycle u, are given in the table below. For a register
+field the entry is the first setup cycle of a read that returns the new value,
+which is the first cycle in which the register file holds it. The commit
+request is a cycle inside the block.
+
+========================================  ===========
+Event                                     Cycle
+========================================  ===========
+Commit request                            a + 1
+New CAR_LOGW and CAR_WEIGHT of a commit   a + 1 + C_N
+New CAR_EVM of an update                  u + C_E
+New CAR_LOGW and CAR_WEIGHT of an update  u + C_U
+========================================  ===========
+
+A commit shows the placed log weights and all linear weights together, and a
+commit whose table has no enabled carrier sets every weight to zero in the
+same cycle. Only an update that moves the log weights writes CAR_LOGW and
+CAR_WEIGHT, and it then builds the pulse in the same way as a commit. A commit
+or an update runs until the cycle before its weights show, and an update that
+only writes the estimates runs until the cycle in which they show. A waiting
+update can start in the cycle after that.
 
 A commit request abandons any update, placement or normalization in progress,
 and a commit placement then starts over. An abandoned update changes no
-estimate when the request comes before cycle u + C_E, and no weight when it
-comes before cycle u + C_U. When the report comes within 1024 cycles of the
-window start, the pulse of the update is complete before the next window
-start, even under backpressure, unless a commit intervenes.
+estimate when the request comes before the cycle in which its estimates would
+show, and no weight when it comes before the cycle in which its weights would
+show. When the report comes within 1024 cycles of the window start, the pulse
+of the update is complete before the next window start, even under
+backpressure, unless a commit intervenes.
 
 Loop dynamics
 =============

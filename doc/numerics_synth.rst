@@ -68,18 +68,19 @@ Trigger and target
 A pulse is always built into the bank that is not active (STATUS.ACTIVE_BANK,
 zero after reset). Writing 1 to CTRL.COMMIT starts the normalization of the
 weights for the committed table, and when the weights are ready a build pass
-over the committed table follows. A build always uses the committed table while
-a commit is pending and the table in force otherwise. A table with no enabled
-carrier needs no pass, and none is made. The prototype slot of a carrier is its
-slot number modulo the number of slots of the build, both for the pass and for
-the protection of slots in use.
+over the committed table follows. An update that moves the log weights starts a
+build over the table in force in the same way. A build always uses the
+committed table while a commit is pending and the table in force otherwise. A
+table with no enabled carrier needs no pass, and none is made. The prototype
+slot of a carrier is its slot number modulo the number of slots of the build,
+both for the pass and for the protection of slots in use.
 
 A bank is free in a cycle when, in the previous cycle, no generator
 reservation of any iteration held it and no allocation stage of any iteration
 held a beat of a window that uses it. The window at the pipeline input always
-uses the active bank, so it never holds the target. The pass starts in the cycle
-after the first cycle in which the weights are ready and the target bank is
-free.
+uses the active bank, so it never holds the target. The pass starts once the
+weights are ready and the target bank is free, in the cycle that the build
+timing gives.
 
 Pass
 ----
@@ -97,27 +98,37 @@ The pass reads the prototype memory in at most every other cycle. An access to
 PROTO_DATA therefore waits at most one cycle for the port, and the length of a
 pass never depends on register traffic.
 
-The build timing is given in the table below for a commit whose CTRL write has
-its access cycle in cycle a, with the target bank free. Each entry is the first
-cycle in which the event holds in the register file. A read returns what the
-register file holds in the setup cycle of the transfer, so the first read that
-returns a new value has its access cycle one cycle after the entry. C_N is the
-normalization time of the section on carrier weights.
+Build timing
+------------
 
-======================================  ==========================
-Event                                   Cycle
-======================================  ==========================
-STATUS.BUILDING is set                  a + 2
-New weights in CAR_WEIGHT               a + 2 + C_N
-First cycle of the pass                 a + 3 + C_N
-Last pulse memory write                 a + 11 + C_N + 510 N
-STATUS.PULSE_READY is set               a + 12 + C_N + 510 N
-======================================  ==========================
+The cycles of a build are given in the table below. For a register field the
+entry is the first setup cycle of a read that returns the new value, which is
+the first cycle in which the register file holds it. The pass rows give cycles
+inside the block. The references are the following:
 
-STATUS.BUILDING clears in the cycle in which STATUS.PULSE_READY is set. A window
-start counts a commit from cycle a + 2 on, so a window whose first beat enters
-the pipeline in cycle a + 1 or earlier does not apply it. A commit of a table
-with no enabled carrier never sets STATUS.BUILDING.
+* a is the access cycle of the CTRL write that commits,
+* u is the cycle in which an update that moves the log weights starts,
+* w is the first cycle that shows the new weights of the commit or update in
+  CAR_WEIGHT, as given in the timing of the carrier weights,
+* f is the first cycle from w on in which the target bank is free, or the
+  first such cycle from t + 1 on when a window start in cycle t abandons the
+  pass,
+* p is the first cycle of the pass and N the number of carriers it builds.
+
+================================================  =============
+Event                                             Cycle
+================================================  =============
+STATUS.BUILDING set by a commit                   a + 2
+STATUS.BUILDING set by an update                  u + 1
+First cycle of the pass, p                        f + 1
+Last pulse memory write                           p + 510 N + 8
+STATUS.PULSE_READY set and STATUS.BUILDING clear  p + 510 N + 9
+================================================  =============
+
+STATUS.BUILDING is set in the first cycle in which a window start sees the
+commit, so a window start that sees a pending commit before its pulse is
+complete sets FLAGS.OVERRUN, unless the committed table has no enabled carrier.
+A commit of a table with no enabled carrier never sets STATUS.BUILDING.
 
 Abandoned builds
 ----------------
@@ -125,15 +136,15 @@ Abandoned builds
 A commit abandons any build, including a complete pulse that no window has taken
 yet, and starts over with the normalization. A commit here is a write of 1 to
 CTRL.COMMIT while no commit is pending. A write of 1 while a commit is pending
-has no effect, because the shadow registers cannot have changed since. A window start in a cycle in which
-STATUS.BUILDING is set sets FLAGS.OVERRUN, whether the normalization is still
-running, the pass waits for its bank or the pass has begun. If the pass has begun, or its
-weights are ready and it waits for the bank, the pass is abandoned and starts
-again from its first cycle. With the window start in cycle t, it starts again in
-the cycle after the first cycle from t + 1 on in which the target bank is free,
-which is cycle t + 2 when the bank is free. A normalization in progress is not
-affected by a window start. Here and in the window rules, a window start is the
-cycle in which the first beat of the window enters the pipeline.
+has no effect, because the shadow registers cannot have changed since. An
+update that moves the log weights abandons a complete pulse in the same way. A
+window start in a cycle in which STATUS.BUILDING is set sets FLAGS.OVERRUN,
+whether the normalization is still running, the pass waits for its bank or the
+pass has begun. If the pass has begun, or its weights are ready and it waits
+for the bank, the pass is abandoned and starts again from its first cycle, as
+the build timing gives. A normalization in progress is not affected by a window
+start. Here and in the window rules, a window start is the cycle in which the
+first beat of the window enters the pipeline.
 
 A complete pulse stays ready until a window start takes it. A window start
 takes the pulse when STATUS.PULSE_READY is set in the cycle of the window start,

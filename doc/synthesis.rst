@@ -69,7 +69,7 @@ File               Contents
 ``yosys.log``      Synthesis log, with every memory and constant table found
 ``yosys.time``     Wall time and peak memory of the synthesis
 ``report.txt``     Timing and area report
-``paths.txt``      The ten worst paths in full
+``paths.txt``      The ten worst paths and the worst path of every failing group, in full
 ``sta.log``        OpenSTA log
 =================  ============================================================
 

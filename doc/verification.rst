@@ -29,10 +29,13 @@ the output against the model beat by beat. Stimulus is built from OFDM carriers
 with random 256QAM symbols at 30 kHz subcarrier spacing, and the carrier
 prototypes are designed with SciPy (``dv/tests/cases``).
 
-Two units have testbenches of their own because their arithmetic is the
-hardest to reach from the top. The detection testbench checks the peak rule
-against an independent implementation, and the correction testbench checks
-the correction against double precision over the whole input range.
+Four units have testbenches of their own because their arithmetic or their
+timing is the hardest to reach from the top. The detection testbench checks
+the peak rule against an independent implementation, and the correction
+testbench checks the correction against double precision over the whole input
+range. The control-cluster testbench checks builds, commits and weight updates
+cycle by cycle, and the weight-loop testbench checks the estimator and the
+controller against a model of the documented recipe.
 
 *********
 Test list
@@ -47,6 +50,8 @@ Test               Purpose
 =================  ==============================================================
 unit_detect        Peak rule, interpolator, guard, positions across lanes and beats
 unit_excess        Correction against the exact formula over the input range
+unit_synth         Control cluster: commits, updates, pulse taps, reset mid-pass
+unit_fair          Weight loop: estimates, controller, reports, flags, timing
 smoke              One carrier, one commit, bit-exact output
 random             Several carriers, backpressure, gaps, statistics per window
 full_scale         Full-scale input on both components, saturation

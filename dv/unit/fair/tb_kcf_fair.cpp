@@ -3,6 +3,7 @@
 // Weight loop against a cycle model of its specification
 // =============================================================================
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -251,9 +252,9 @@ struct Bench {
         window_count++;
         next_marker = beat + range(8192, 8192 + 2500);
         Context next = in.ctx[1 - win];
-        const bool commit_now = commit_pending &&
-                                (build == Build::Ready || !std::any_of(in.shadow.begin(), in.shadow.end(),
-                                                                       [](const CarrierEntry& e) { return e.enable; }));
+        const bool shadow_empty = std::none_of(in.shadow.begin(), in.shadow.end(),
+                                               [](const CarrierEntry& e) { return e.enable; });
+        const bool commit_now = commit_pending && (build == Build::Ready || shadow_empty);
         if (commit_now) {
           in.active = in.shadow;
           commit_pending = false;
@@ -416,10 +417,11 @@ int main(int argc, char** argv) {
               (unsigned long long)m.updates, (unsigned long long)m.full_updates,
               (unsigned long long)m.commits, (unsigned long long)m.missing_count,
               (unsigned long long)m.quiet_count, (unsigned long long)m.zero_count);
-  if (bench.failures != 0) {
-    std::printf("FAIL %d mismatches\n", bench.failures);
-    return 1;
-  }
-  std::printf("PASS\n");
-  return 0;
+  const bool covered = m.full_updates > 0 && m.commits > 0 && m.missing_count > 0 &&
+                       m.quiet_count > 0 && m.zero_count > 0;
+  const bool ok = covered && bench.failures == 0;
+  std::printf("%s fair, seed %llu, %d mismatches%s\n", ok ? "PASS" : "FAIL",
+              (unsigned long long)seed, bench.failures, covered ? "" : ", scenario not covered");
+  bench.top.final();
+  return ok ? 0 : 1;
 }

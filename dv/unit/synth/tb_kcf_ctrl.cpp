@@ -570,7 +570,7 @@ struct Bench {
       }
     }
     for (const auto& c : pass_carriers) {
-      if (building() && c.slot == slot) return true;
+      if (build == Build::kRun && c.slot == slot) return true;
     }
     return false;
   }
@@ -590,6 +590,17 @@ struct Bench {
     while (beats_since_start < kWindowMin && cycle <= kCycleLimit) tick();
     marker_next = true;
     while (marker_next && cycle <= kCycleLimit) tick();
+  }
+
+  // Starts a window in the given cycle, which the minimum length must allow
+  void start_at(uint64_t when) {
+    const double rate = en_rate;
+    en_rate = 1.0;
+    while (cycle + 1 < when) tick();
+    if (beats_since_start < kWindowMin) fail("window start not allowed");
+    marker_next = true;
+    tick();
+    en_rate = rate;
   }
 
   void wait_ready() {
@@ -692,7 +703,7 @@ bool test_commits(Bench& b, std::string& note) {
     if (r % 4 == 2) {
       for (int k = 0; k < kCarriers; k++) b.carrier_power[k] = b.range(1u << 20, 1u << 27);
     }
-    b.ctl_shadow.enable = b.coin(0.7);
+    b.ctl_shadow.enable = (r == 5) || b.coin(0.7);
     b.ctl_shadow.threshold = b.rng() & 0xFFFF;
     b.ctl_shadow.guard = 4 + b.rng() % 61;
     b.en_rate = (r % 3 == 0) ? 1.0 : 0.6;
@@ -721,11 +732,16 @@ bool test_commits(Bench& b, std::string& note) {
       b.idle(static_cast<int>(b.rng() % 8));
     }
 
-    // A window start in the middle of the pass abandons it
+    // A window start in the middle of the pass abandons it, and so does one
+    // after the last pass cycle while the last taps are still being written
     if (abandon) {
-      while (b.build != Build::kRun) b.tick();
-      b.idle(300);
-      b.window();
+      while (b.build != Build::kRun && b.build != Build::kReady) b.tick();
+      if (r == 7 && b.build == Build::kRun) {
+        b.start_at(b.ready_at - 3);
+      } else {
+        b.idle(300);
+        b.window();
+      }
     }
 
     // A marker too early in the window
@@ -741,7 +757,10 @@ bool test_commits(Bench& b, std::string& note) {
       b.fail("empty commit builds");
     }
 
+    // The window of the previous round gets no report
+    b.reports_on = (r != 6);
     b.window();
+    b.reports_on = true;
     if (b.commit_open) b.fail("commit not applied");
     if (b.ctx[b.win].bank_valid != (count > 0)) b.fail("bank_valid after the commit");
     b.idle(static_cast<int>(b.rng() % 2000));
@@ -785,9 +804,10 @@ bool test_updates(Bench& b, std::string& note) {
   for (int w = 0; w < windows; w++) {
     b.en_rate = (w % 4 == 2) ? 0.6 : 0.95;
 
-    // A commit in the middle of the run changes one budget
+    // A commit in the middle of the run changes one budget. Its request
+    // comes in the cycle in which an update would start, so the update waits.
     if (w == 6) {
-      b.idle(3000);
+      while (!(b.model.pending && b.model.busy_until < int64_t(b.cycle))) b.tick();
       b.shadow[0].budget = 0x2400;
       b.commit();
     }

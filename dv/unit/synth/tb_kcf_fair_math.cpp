@@ -101,7 +101,8 @@ int main(int argc, char** argv) {
     bool ok = (took == kCycles);
     uint64_t sum = 0;
     for (int k = 0; k < kCarriers; k++) {
-      const int32_t lw = static_cast<int32_t>(ctlbits::sext(get(top.logw_out, k * kLogwW, kLogwW), kLogwW));
+      const int32_t lw =
+          static_cast<int32_t>(ctlbits::sext(get(top.logw_out, k * kLogwW, kLogwW), kLogwW));
       const uint32_t w = static_cast<uint32_t>(get(top.weight_out, k * kWeightW, kWeightW));
       sum += w;
       if (lw != expected.logw[k] || w != expected.weight[k]) ok = false;
@@ -114,7 +115,8 @@ int main(int argc, char** argv) {
           std::printf("  k%d use %d old %d lw_in %6d lw %6lld/%6d w %6llu/%6u\n", k, int(use[k]),
                       int(old[k]), logw[k],
                       (long long)ctlbits::sext(get(top.logw_out, k * kLogwW, kLogwW), kLogwW),
-                      expected.logw[k], (unsigned long long)get(top.weight_out, k * kWeightW, kWeightW),
+                      expected.logw[k],
+                      (unsigned long long)get(top.weight_out, k * kWeightW, kWeightW),
                       expected.weight[k]);
         }
       }
