@@ -20,8 +20,8 @@ constexpr int64_t  kPublishSteps = 4;
 
 // Register timing in access cycles. A change that holds in the register file
 // from cycle c is seen by a read whose access cycle is c + 1 or later.
-constexpr uint64_t kStartShows = 3;  // window start t, setup cycle t + 2
-constexpr uint64_t kStatsShows = 3;  // publication step s, setup cycle s + 2
+constexpr uint64_t kStartShows = 2;  // window start t, setup cycle t + 1
+constexpr uint64_t kStatsShows = 2;  // publication step s, setup cycle s + 1
 constexpr uint64_t kFlagEarly  = 2;  // other flags, setup cycle e + 1 at the earliest
 constexpr uint64_t kFlagLate   = 4;  // and e + 3 at the latest
 
@@ -344,7 +344,7 @@ Registers ModelState::speculative(uint64_t cycle) const {
 
 // The counts of a window are published four pipeline steps after the first
 // beat of the next window leaves the last iteration, and they hold in the
-// register file from the second cycle after that step.
+// register file from the cycle after that step.
 void ModelState::publish_windows() {
   while (next_publish < windows.size() && windows[next_publish].end_beat >= 0) {
     const int64_t step = windows[next_publish].end_beat + config.latency + kPublishSteps;
@@ -387,13 +387,14 @@ void ModelState::publish_windows() {
 // =============================================================================
 
 // A commit write. Its request, which abandons the running work and places
-// the weights, follows in cycle a + 2.
+// the weights, follows in cycle a + 1, and window starts see the commit from
+// cycle a + 2.
 void ModelState::start_commit(uint64_t cycle) {
   commit_pending = true;
   commit_cycle = cycle;
   committed_controls = regs.shadow_controls;
   committed_table = regs.shadow_table;
-  requests.push_back(cycle + 2);
+  requests.push_back(cycle + 1);
   boundaries.push_back({cycle + 2, cycle + 2});
   if (any_enabled(committed_table)) {
     add_event(cycle + 3, cycle + 3, [](Registers& view) { view.building = true; });
@@ -401,6 +402,16 @@ void ModelState::start_commit(uint64_t cycle) {
 }
 
 void ModelState::process_request(uint64_t cycle) {
+  // Reading: whether the request abandons a pulse that a window start takes
+  // in the same cycle is open
+  const Window& latest = windows.back();
+  if (latest.took_pulse && latest.start <= cycle) {
+    const uint64_t high = step_high(latest.record.first_beat);
+    if (high == kNever || high >= cycle) {
+      hazard(cycle, "commit request as a window start takes a pulse");
+    }
+  }
+
   for (Update& update : updates) {
     if (update.started && !update.finished) abandon_update(update, cycle);
   }
@@ -553,12 +564,11 @@ void ModelState::drop_pass_starts(uint64_t cycle) {
   pass_starts.swap(kept);
 }
 
-// STATUS.BUILDING in a cycle, from the request or from the cycle after the
-// update start until the pulse is complete
+// STATUS.BUILDING in a cycle, from the cycle after the request or the update
+// start until the pulse is complete
 bool ModelState::building_at(uint64_t cycle) const {
   if (!pass_wanted) return false;
-  const uint64_t from = pass_commit ? pass_origin : pass_origin + 1;
-  return cycle >= from;
+  return cycle >= pass_origin + 1;
 }
 
 // Returns false while the free step is not yet known; step -1 means free
@@ -698,9 +708,6 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
     next.table = committed_table;
     next.bank_valid = false;
     next.build.reset();
-  } else if (commit_seen && !(pass_wanted && pass_commit)) {
-    // The request of the commit comes in this cycle, and BUILDING is set
-    overrun = true;
   } else if (pass_wanted) {
     const uint64_t low = pass_ready_low();
     const uint64_t high = pass_ready_high();
@@ -780,6 +787,7 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
   window.record.published = false;
   window.context = next;
   window.start = start;
+  window.took_pulse = take_pulse;
   windows.back().end_beat = beat;
   windows.push_back(window);
   window_first.push_back(beat);
@@ -1186,8 +1194,8 @@ bool Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t cycl
   state.settle(cycle);
   state.settle_registers(cycle + 1);
 
-  // Reading: the window start that took the commit has not yet cleared
-  // CTRL.COMMIT, so whether the commit counts as pending is open
+  // A stall can put the window start that took the commit later than the
+  // model assumes, so such a write may still find the commit pending
   const bool shadow = addr == 0x020 || addr == 0x024 || addr == 0x028 ||
                       (addr >= 0x100 && addr < 0x100 + 16u * state.config.carriers);
   if (state.regs.commit && !state.commit_pending && cycle > state.taken_start &&

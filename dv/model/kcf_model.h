@@ -265,3 +265,12 @@ class Model {
 //    controller, the placement of a commit with the new C_N and the pass that
 //    follows every update that moves the weights. UpdateRecord gains fields
 //    at its end, and prototype_energy() takes the in-band fraction.
+// 7  A window start shows to reads from setup cycle t + 1 and a publication
+//    from setup cycle s + 1, so a STATS_CLEAR in access cycle s meets the
+//    publication. A commit or shadow write in the access cycle of the window
+//    start that takes the commit still finds the commit pending.
+// 8  The commit request follows the CTRL write in cycle a + 1, so the weights
+//    of a commit show from cycle a + 1 + C_N and PULSE_READY from
+//    a + 11 + C_N + 510 N with the bank free. An update that only writes its
+//    estimates runs until they show. A commit request in the cycle of a
+//    window start that takes a pulse is a hazard.

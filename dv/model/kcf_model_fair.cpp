@@ -252,7 +252,9 @@ void ModelState::start_update(Update& update, uint64_t cycle) {
     update.log_weight = control(log_weight, update.result.rho, in_use, regs.fair_step, limits());
     update.weight = normalize(update.log_weight, enabled);
   }
-  engine_free = cycle + latency.update;
+
+  // An update that moves nothing runs until its estimates show
+  engine_free = update.moved ? cycle + latency.update : cycle + latency.estimate + 1;
 
   std::vector<int16_t> evm = current_evm();
   for (int k = 0; k < config.carriers; ++k) {
@@ -366,7 +368,7 @@ void ModelState::advance_control(uint64_t limit) {
     if (times[0] == when) {
       if (!running->estimates_shown) {
         show_estimates(*running);
-        if (latency.estimate == latency.update) show_weights(*running);
+        if (!running->moved || latency.estimate == latency.update) show_weights(*running);
       } else {
         show_weights(*running);
       }

@@ -76,6 +76,7 @@ struct Window {
   int64_t end_beat = -1;        // first beat of the next window, -1 while open
   int64_t last_hold_step = -1;  // latest reservation end in pipeline steps
   uint64_t start = 0;           // window start as assumed, the reset for window 0
+  bool took_pulse = false;      // took a pulse built for the table in force
 
   // Weight loop
   bool has_report = false;

@@ -770,16 +770,16 @@ void test_build_timing(const kcf::Config& config) {
   const uint64_t commit = driver.cycle() + 10;
   model.apb_write(kCtrl, 1, 0xF, commit);
   const uint64_t normalize = 155 + 136 * static_cast<uint64_t>(config.carriers);
-  const uint64_t ready = commit + 12 + normalize + 2 * 510;
+  const uint64_t ready = commit + 11 + normalize + 2 * 510;
   check(model.apb_read(kStatus, commit + 2).data == 0, "BUILDING not yet seen at a + 2");
   check(model.apb_read(kStatus, commit + 3).data == 2, "BUILDING seen at a + 3");
-  check(model.apb_read(kCarWeight, commit + 2 + normalize).data == 0,
-        "weights not yet seen at a + 2 + C_N");
-  check(model.apb_read(kCarWeight, commit + 3 + normalize).data == 65536,
-        "weights seen at a + 3 + C_N");
+  check(model.apb_read(kCarWeight, commit + 1 + normalize).data == 0,
+        "weights not yet seen at a + 1 + C_N");
+  check(model.apb_read(kCarWeight, commit + 2 + normalize).data == 65536,
+        "weights seen at a + 2 + C_N");
   check(model.apb_read(kStatus, ready).data == 2, "PULSE_READY not yet seen at its entry");
   const kcf::ReadResult status = model.apb_read(kStatus, ready + 1);
-  check(status.exact && status.data == 4, "PULSE_READY seen at a + 13 + C_N + 510 N");
+  check(status.exact && status.data == 4, "PULSE_READY seen at a + 12 + C_N + 510 N");
   check(model.hazards().empty(), "no hazard");
 }
 
@@ -949,7 +949,7 @@ void test_commit_visibility(const kcf::Config& config) {
   }
 }
 
-// A window start shows to reads from setup cycle t + 2, and other flags
+// A window start shows to reads from setup cycle t + 1, and other flags
 // between setup cycles e + 1 and e + 3
 void test_register_timing(const kcf::Config& config) {
   Driver driver(config);
@@ -959,10 +959,10 @@ void test_register_timing(const kcf::Config& config) {
   const uint64_t accept = driver.cycle() + 1;
   driver.zeros(1, true);
   const uint64_t start = accept + 1;
-  const kcf::ReadResult early = model.apb_read(kStatus, start + 2);
-  const kcf::ReadResult late = model.apb_read(kStatus, start + 3);
-  check(early.exact && early.data == 0x4, "window start not seen with setup cycle t + 1");
-  check(late.exact && late.data == 0x9, "window start seen with setup cycle t + 2");
+  const kcf::ReadResult early = model.apb_read(kStatus, start + 1);
+  const kcf::ReadResult late = model.apb_read(kStatus, start + 2);
+  check(early.exact && early.data == 0x4, "window start not seen with setup cycle t");
+  check(late.exact && late.data == 0x9, "window start seen with setup cycle t + 1");
   driver.set_cycle(start + 3);
 
   // Refused prototype write in access cycle a
@@ -995,9 +995,48 @@ void test_register_timing(const kcf::Config& config) {
   check(model.hazards().empty(), "no hazard");
 }
 
+// A write in the access cycle of the window start that takes a commit still
+// finds the commit pending, and a write in the next cycle does not
+void test_write_at_window_start(const kcf::Config& config) {
+  for (const uint32_t target : {kDpThreshold, kCtrl}) {
+    for (int offset = 0; offset < 2; ++offset) {
+      Driver driver(config);
+      kcf::Model& model = driver.model();
+      driver.load_prototype(0, lowpass_prototype(0.3));
+      driver.commit({{0, 0}}, 0x4000, 8);
+      driver.zeros(8192, true);
+      driver.write(kDpThreshold, 0x4001);
+      driver.write(kCtrl, 1);
+      driver.wait(7000);
+
+      // First beat accepted in cycle t - 1
+      const uint64_t start = driver.cycle() + 2;
+      driver.zeros(1, true);
+      const uint64_t access = start + static_cast<uint64_t>(offset);
+      const uint32_t data = target == kCtrl ? 1u : 0x4002u;
+      const bool error = model.apb_write(target, data, 0xF, access);
+      driver.set_cycle(access);
+      driver.wait(10);
+
+      const std::string when = std::string(target == kCtrl ? "commit" : "shadow write") +
+                               " at t + " + std::to_string(offset);
+      check(driver.read(kActThreshold).data == 0x4001, when + ": window takes the commit");
+      if (target == kCtrl) {
+        check(!error, when + ": CTRL write accepted");
+        check(driver.read(kCtrl).data == (offset == 0 ? 0u : 1u), when + ": CTRL.COMMIT");
+      } else {
+        check(error == (offset == 0), when + ": pslverr only while pending");
+        check(driver.read(kDpThreshold).data == (offset == 0 ? 0x4001u : 0x4002u),
+              when + ": DP_THRESHOLD");
+      }
+      check(model.hazards().empty(), "no hazard");
+    }
+  }
+}
+
 // Totals and WINDOW_COUNT of a publication in the cycle of a statistics clear
 void test_clear_publication(const kcf::Config& config) {
-  for (int offset = 0; offset < 3; ++offset) {
+  for (int offset = -1; offset <= 1; ++offset) {
     Driver driver(config);
     kcf::Model& model = driver.model();
     driver.load_prototype(0, lowpass_prototype(0.3));
@@ -1012,17 +1051,17 @@ void test_clear_publication(const kcf::Config& config) {
     driver.zeros(1, false);
     const uint64_t step = driver.cycle() + 1;
 
-    // The clear holds from a + 1 and the publication from s + 2
-    const uint64_t clear = step + static_cast<uint64_t>(offset);
+    // The clear holds from a + 1 and the publication from s + 1
+    const uint64_t clear = static_cast<uint64_t>(static_cast<int64_t>(step) + offset);
     driver.set_cycle(clear);
     check(!model.apb_write(kCtrl, 2, 0xF, clear), "STATS_CLEAR accepted");
     driver.wait(10);
     const uint32_t accepted = driver.model().windows()[1].accepted[0];
-    const std::string when = "clear at s + " + std::to_string(offset);
+    const std::string when = "clear at s + (" + std::to_string(offset) + ")";
     check(accepted == 1, "one peak accepted in window 1");
     check(driver.read(kAcceptedLast).data == accepted, when + ": _LAST takes the counts");
-    check(driver.read(kAcceptedTotal).data == (offset == 0 ? accepted : 0u), when + ": total");
-    check(driver.read(kWindowCount).data == (offset == 0 ? 1u : 0u), when + ": WINDOW_COUNT");
+    check(driver.read(kAcceptedTotal).data == (offset < 0 ? accepted : 0u), when + ": total");
+    check(driver.read(kWindowCount).data == (offset < 0 ? 1u : 0u), when + ": WINDOW_COUNT");
     check(model.hazards().empty(), "no hazard");
   }
 }
@@ -1584,7 +1623,7 @@ void test_loop_new_carrier(const kcf::Config& config) {
   run.driver.write(0x108 + 16, 8192);
   run.driver.write(kCarConfig + 32, 1u | (2u << 8));
   run.driver.write(kCtrl, 1);
-  const uint64_t request = run.driver.cycle() + 2;
+  const uint64_t request = run.driver.cycle() + 1;
   const uint64_t normalize = 155 + 136 * static_cast<uint64_t>(config.carriers);
   const uint32_t expected_log[3] = {0, 2048, 0xF800};
   const uint32_t expected_weight[3] = {37449, 74898, 18725};
@@ -1608,7 +1647,7 @@ void test_loop_abandoned(const kcf::Config& config) {
   const uint64_t start = std::max(run.known(), last + 1) + 1;
   run.driver.set_cycle(start + 10);
   run.driver.write(kCtrl, 1);
-  const uint64_t request = run.driver.cycle() + 2;
+  const uint64_t request = run.driver.cycle() + 1;
   check(request < start + run.estimate_cycles, "request before u + C_E");
   run.driver.wait(run.update_cycles + 2000);
   check(run.driver.read(0x404).data == 0, "CAR_EVM unchanged");
@@ -1618,6 +1657,64 @@ void test_loop_abandoned(const kcf::Config& config) {
   const std::vector<kcf::UpdateRecord>& updates = model.updates();
   check(updates.size() >= 2 && updates[updates.size() - 2].abandoned, "update abandoned");
   check(model.hazards().empty(), "no hazard");
+}
+
+// An update that only writes its estimates runs until they show, so a commit
+// request abandons it before u + C_E and leaves it alone after
+void test_loop_estimate_only(const kcf::Config& config) {
+  for (int offset = -1; offset <= 1; ++offset) {
+    LoopRun run(config, {{0, 4096, 30000}}, 6);
+    kcf::Model& model = run.driver.model();
+    const uint64_t last = run.report({1u << 20});
+    const uint64_t start = std::max(run.known(), last + 1) + 1;
+    const uint64_t shown = start + run.estimate_cycles;
+    const uint64_t request = static_cast<uint64_t>(static_cast<int64_t>(shown) + offset);
+    run.driver.set_cycle(request - 3);
+    run.driver.write(kCtrl, 1);
+    run.driver.wait(run.update_cycles + 2000);
+
+    const std::string when = "request at u + C_E + (" + std::to_string(offset) + ")";
+    const kcf::UpdateRecord& update = model.updates()[model.updates().size() - 2];
+    check(update.started && !update.moved, when + ": estimate only");
+    check((run.driver.read(0x404).data != 0) == (offset >= 0), when + ": CAR_EVM");
+    if (offset != 0) check(update.abandoned == (offset < 0), when + ": abandoned");
+    check(model.hazards().empty(), "no hazard");
+  }
+}
+
+// A commit request in the cycle of a window start that takes the pulse of an
+// update is flagged; a cycle earlier the window sees the commit instead
+void test_loop_commit_at_start(const kcf::Config& config) {
+  for (int offset = -2; offset <= 0; ++offset) {
+    LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000}}, 6);
+    kcf::Model& model = run.driver.model();
+    run.report({1u << 20, 1u << 17});
+    run.driver.zeros(8192 - run.measure - 10, false);
+    check(model.apb_read(kStatus, run.driver.cycle() + 1).data == 0xD, "update pulse ready");
+
+    // Window 3 starts in cycle t, with the CTRL write in access cycle t + offset
+    const uint64_t start = run.driver.cycle() + 3;
+    const uint64_t access = static_cast<uint64_t>(static_cast<int64_t>(start) + offset);
+    run.driver.set_cycle(start - 2);
+    if (offset < 0) model.apb_write(kCtrl, 1, 0xF, access);
+    run.driver.zeros(1, true);
+    if (offset == 0) model.apb_write(kCtrl, 1, 0xF, access);
+    run.driver.set_cycle(start);
+    run.driver.zeros(15, false);
+
+    const std::string when = "commit at t + (" + std::to_string(offset) + ")";
+    const std::vector<kcf::WindowRecord>& windows = model.windows();
+    check(windows.size() == 4, when + ": four windows");
+    if (windows.size() != 4) return;
+    if (offset == -1) {
+      check(!model.hazards().empty(), when + ": flagged");
+      continue;
+    }
+    check(windows[3].overrun == (offset < 0), when + ": overrun");
+    check(windows[3].bank == (offset < 0 ? 1 : 0), when + ": bank");
+    check(run.driver.read(kCtrl).data == 1, when + ": commit pending");
+    check(model.hazards().empty(), "no hazard");
+  }
 }
 
 // =============================================================================
@@ -1736,6 +1833,7 @@ int main() {
     run_case("recommit" + suffix, [&] { test_recommit(config); });
     run_case("commit_visibility" + suffix, [&] { test_commit_visibility(config); });
     run_case("register_timing" + suffix, [&] { test_register_timing(config); });
+    run_case("write_at_window_start" + suffix, [&] { test_write_at_window_start(config); });
     run_case("clear_publication" + suffix, [&] { test_clear_publication(config); });
     run_case("residual_without_bank" + suffix, [&] { test_residual_without_bank(config); });
     run_case("loop_update" + suffix, [&] { test_loop_update(config); });
@@ -1746,6 +1844,8 @@ int main() {
     run_case("loop_two_reports" + suffix, [&] { test_loop_two_reports(config); });
     run_case("loop_new_carrier" + suffix, [&] { test_loop_new_carrier(config); });
     run_case("loop_abandoned" + suffix, [&] { test_loop_abandoned(config); });
+    run_case("loop_estimate_only" + suffix, [&] { test_loop_estimate_only(config); });
+    run_case("loop_commit_at_start" + suffix, [&] { test_loop_commit_at_start(config); });
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);

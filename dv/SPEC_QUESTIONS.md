@@ -49,16 +49,20 @@ tests use until the specification settles it.
    the latest report "taken as the report of a window". The model matches
    reports to every window, measured or not, so a report of a window without
    a bank also counts.
-7. **Length of an update that moves nothing.** An update that only writes
-   the estimates is taken to keep the loop busy for C_U cycles like any
-   other update, which delays a later update start. The model also takes the
-   loop as free from the cycle in which the weights of a commit or an update
-   appear, so a waiting update starts in that cycle.
-8. **Update beside a waiting pulse.** When an update that moves the log
-   weights starts while the pulse of an earlier build waits for a window
-   start (possible only after an overrun), the model abandons that pulse at
-   the update start, as a commit would.
+7. **Length of an update that moves nothing.** Settled: an update that only
+   writes the estimates runs until the cycle in which they show, and a commit
+   or a moving update runs until the cycle before its weights show. A waiting
+   update starts in the cycle after that, and the model follows.
+8. **Update beside a waiting pulse.** Settled: an update that moves the log
+   weights abandons a complete pulse in the same way as a commit. The model
+   abandons it at the update start.
 9. **FAIR_ registers while the loop runs.** The cycle in which the loop
    samples FAIR_STEP, FAIR_FLOOR and FAIR_CEILING is not given. The model
    samples them at the update start or the commit request and flags a write
    while an update or a commit placement is pending or running.
+10. **Commit request beside a window start.** The commit request comes in
+    cycle a + 1, while window starts see the commit only from a + 2. When a
+    window start in cycle a + 1 takes a complete pulse of an update, it is not
+    stated whether the request abandons that pulse, which would leave the
+    window on its previous bank. The model lets the window take the pulse and
+    flags the case as a hazard.
