@@ -74,6 +74,10 @@ latency_all        Latency across resets, swaps, an overrun, stalls and gaps
 empty_commit       Commit of a table with no enabled carrier, then a later one
 stats_windows      Statistics of consecutive windows with peaks at their ends
 edge_cycles        Register visibility of window starts, publications and clears
+fair_backpressure  Weights, estimates and output unchanged by a stall after a start
+fair_swap          EVM-to-budget spread per window after a move and a budget change
+fair_corners       Quiet window, zero power, missing report, new and single carriers
+fair_drift         Mean log weight of the carriers in use through power steps
 =================  ==============================================================
 
 ************

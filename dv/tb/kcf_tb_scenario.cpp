@@ -170,11 +170,12 @@ void Scenario::queue_window(uint64_t beats) {
   const int lanes = bench_.config().lanes;
   ensure_samples((next_beat_ + beats + 1) * lanes);
   std::vector<uint32_t> powers;
-  if (!marker_beats_.empty()) {
+  if (!marker_beats_.empty() && !skip_report_) {
     powers = report(marker_beats_.back() * lanes, next_beat_ * lanes);
     if (silenced_carrier_ >= 0) powers.at(silenced_carrier_) = 0;
-    silenced_carrier_ = -1;
   }
+  silenced_carrier_ = -1;
+  skip_report_ = false;
   marker_beats_.push_back(next_beat_);
   bench_.send(beat_word(next_beat_), true, powers.empty() ? nullptr : &powers);
   ++next_beat_;
@@ -197,12 +198,22 @@ void Scenario::queue_flush() { queue_beats(bench_.latency() + kFlushExtra); }
 void Scenario::run_windows() {
   while (bench_.input_pending() > 0) {
     bench_.step();
-    while (statistics_read_ < marker_beats_.size() &&
-           bench_.delivered() >
-               marker_beats_[statistics_read_] + kStatisticsMargin) {
-      ++statistics_read_;
-      read_statistics();
-    }
+    poll_statistics();
+  }
+}
+
+void Scenario::run_to(uint64_t accepted_beats) {
+  while (bench_.accepted() < accepted_beats && bench_.input_pending() > 0) {
+    bench_.step();
+    poll_statistics();
+  }
+}
+
+void Scenario::poll_statistics() {
+  while (statistics_read_ < marker_beats_.size() &&
+         bench_.delivered() > marker_beats_[statistics_read_] + kStatisticsMargin) {
+    ++statistics_read_;
+    read_statistics();
   }
 }
 

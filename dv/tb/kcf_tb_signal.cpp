@@ -165,12 +165,7 @@ OfdmSource::OfdmSource(double sample_rate,
   double weight_sum = 0.0;
   for (const CarrierSpec& carrier : carriers_) {
     const int width = 12 * resource_blocks(carrier.bandwidth_mhz);
-    const int center =
-        static_cast<int>(std::lround(carrier.offset_hz / kSubcarrierSpacing));
-    if (std::abs(center) + width / 2 > kBandEdge * symbol_length_) {
-      throw std::invalid_argument("carrier outside the band");
-    }
-    centers_.push_back(center);
+    centers_.push_back(grid_center(carrier.offset_hz, width));
     widths_.push_back(width);
     weight_sum += std::pow(10.0, carrier.power_db / 10.0);
   }
@@ -185,8 +180,38 @@ OfdmSource::OfdmSource(double sample_rate,
   carrier_energy_.assign(carriers_.size(), std::vector<double>(1, 0.0));
 }
 
+int OfdmSource::grid_center(double offset_hz, int width) const {
+  const int center = static_cast<int>(std::lround(offset_hz / kSubcarrierSpacing));
+  if (std::abs(center) + width / 2 > kBandEdge * symbol_length_) {
+    throw std::invalid_argument("carrier outside the band");
+  }
+  return center;
+}
+
+void OfdmSource::schedule(const CarrierChange& change) {
+  if (change.symbol < symbols_) {
+    throw std::logic_error("carrier change for a symbol already made");
+  }
+  if (change.index < 0 || change.index >= carriers()) {
+    throw std::out_of_range("carrier change for an unknown carrier");
+  }
+  grid_center(change.offset_hz, widths_[change.index]);
+  changes_.push_back(change);
+}
+
 void OfdmSource::next_symbol() {
   const int n = symbol_length_;
+
+  // Changes that take effect with this symbol
+  for (const CarrierChange& change : changes_) {
+    if (change.symbol != symbols_) continue;
+    CarrierSpec& carrier = carriers_[change.index];
+    centers_[change.index] = grid_center(change.offset_hz, widths_[change.index]);
+    amplitudes_[change.index] *= std::pow(10.0, (change.power_db - carrier.power_db) / 20.0);
+    carrier.offset_hz = change.offset_hz;
+    carrier.power_db = change.power_db;
+  }
+  symbol_centers_.push_back(centers_);
   std::uniform_int_distribution<int> level(0, kQamLevels - 1);
   const double qam_scale = 1.0 / std::sqrt(170.0);
   std::vector<Complex> composite(n, 0.0);
@@ -268,7 +293,7 @@ double measure_evm2(const OfdmSource& source, int carrier,
     const std::vector<Complex>& reference = source.reference(symbol, carrier);
     const int width = source.subcarriers(carrier);
     for (int b = 0; b < width; ++b) {
-      const int bin = source.center_bin(carrier) - width / 2 + b;
+      const int bin = source.center_bin(symbol, carrier) - width / 2 + b;
       const Complex received = bins[(bin % n + n) % n] / static_cast<double>(n);
       error += std::norm(received - reference[b]);
       reference_power += std::norm(reference[b]);

@@ -54,6 +54,14 @@ struct CarrierSpec {
   double budget = 0.05;    // EVM fraction
 };
 
+// New offset and power of one carrier from a given symbol on
+struct CarrierChange {
+  int symbol = 0;
+  int index = 0;
+  double offset_hz = 0.0;
+  double power_db = 0.0;
+};
+
 class OfdmSource {
  public:
   OfdmSource(double sample_rate, const std::vector<CarrierSpec>& carriers,
@@ -63,10 +71,16 @@ class OfdmSource {
   int carriers() const { return static_cast<int>(carriers_.size()); }
   const CarrierSpec& carrier(int index) const { return carriers_[index]; }
   int center_bin(int index) const { return centers_[index]; }
+  int center_bin(int symbol, int index) const {
+    return symbol_centers_.at(symbol).at(index);
+  }
   int subcarriers(int index) const { return widths_[index]; }
 
   // Append one symbol to the sample record
   void next_symbol();
+
+  // Retune or rescale a carrier from a symbol not yet made
+  void schedule(const CarrierChange& change);
   int symbols() const { return symbols_; }
 
   // Quantized composite, Q1.15 per component
@@ -91,12 +105,16 @@ class OfdmSource {
   std::vector<int> centers_;
   std::vector<int> widths_;
   std::vector<double> amplitudes_;
+  std::vector<CarrierChange> changes_;
+  std::vector<std::vector<int>> symbol_centers_;
   std::mt19937_64 rng_;
   int symbols_ = 0;
   std::vector<int16_t> i_;
   std::vector<int16_t> q_;
   std::vector<std::vector<double>> carrier_energy_;  // prefix sums per carrier
   std::vector<std::vector<std::vector<Complex>>> references_;
+
+  int grid_center(double offset_hz, int width) const;
 };
 
 // =============================================================================

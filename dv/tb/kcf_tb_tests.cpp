@@ -1108,6 +1108,10 @@ const std::vector<TestCase>& test_list() {
       {"empty_commit", 1919, test_empty_commit},
       {"stats_windows", 2020, test_stats_windows},
       {"edge_cycles", 2121, test_edge_cycles},
+      {"fair_backpressure", 2222, test_fair_backpressure},
+      {"fair_swap", 2323, test_fair_swap},
+      {"fair_corners", 2424, test_fair_corners},
+      {"fair_drift", 2525, test_fair_drift},
   };
   return tests;
 }

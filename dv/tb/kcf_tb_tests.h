@@ -74,6 +74,7 @@ class Scenario {
   void queue_beats(uint64_t beats);
   void queue_flush();
   void silence_next_report(int carrier) { silenced_carrier_ = carrier; }
+  void skip_next_report() { skip_report_ = true; }
   uint64_t queued_beats() const { return next_beat_; }
   const std::vector<uint64_t>& marker_beats() const { return marker_beats_; }
   void ensure_samples(size_t samples);
@@ -82,6 +83,7 @@ class Scenario {
 
   // Run until the queued input is taken, reading every window's statistics
   void run_windows();
+  void run_to(uint64_t accepted_beats);
   void read_statistics();
   void finish(bool check_double = true);
 
@@ -95,6 +97,9 @@ class Scenario {
   std::vector<uint64_t> marker_beats_;
   size_t statistics_read_ = 0;
   int silenced_carrier_ = -1;
+  bool skip_report_ = false;
+
+  void poll_statistics();
 };
 
 // =============================================================================
@@ -175,6 +180,10 @@ void test_latency_all(TestContext& context);
 void test_empty_commit(TestContext& context);
 void test_stats_windows(TestContext& context);
 void test_edge_cycles(TestContext& context);
+void test_fair_backpressure(TestContext& context);
+void test_fair_swap(TestContext& context);
+void test_fair_corners(TestContext& context);
+void test_fair_drift(TestContext& context);
 
 }  // namespace kcf_tb
 

@@ -78,8 +78,8 @@ void test_proto_reads(TestContext& context) {
     scenario.commit();
     const uint64_t a = bench.cycle();
     const uint64_t carriers = table.carriers.size();
-    const uint64_t pass_first = a + 3 + normalize;
-    const uint64_t ready = a + 12 + normalize + 510 * carriers;
+    const uint64_t pass_first = a + 2 + normalize;
+    const uint64_t ready = a + 11 + normalize + 510 * carriers;
 
     // STATUS.BUILDING from a + 2
     expect_bits(bench, read_at(bench, reg::kStatus, a + 2 - early), reg::kBuilding,
@@ -87,13 +87,13 @@ void test_proto_reads(TestContext& context) {
     expect_bits(bench, bench.read(reg::kStatus), reg::kBuilding, reg::kBuilding,
                 "STATUS.BUILDING after a + 2");
 
-    // Prototype reads through the normalization and the new weights at a + 2 + C_N
-    while (bench.cycle() + 8 < a + 2 + normalize) {
+    // Prototype reads through the normalization and the new weights at a + 1 + C_N
+    while (bench.cycle() + 8 < a + 1 + normalize) {
       const uint64_t start = bench.cycle();
       bench.read(reg::kProtoData);
       idle_wait = std::min(idle_wait, bench.cycle() - start - 2);
     }
-    const uint32_t weight = read_at(bench, reg::car_weight(0), a + 2 + normalize - early);
+    const uint32_t weight = read_at(bench, reg::car_weight(0), a + 1 + normalize - early);
     if ((weight == weight_before) == edge_cycle) {
       bench.fail("CAR_WEIGHT[0] " + hex(weight) + (edge_cycle ? " not yet" : " already") +
                  " changed from " + hex(weight_before) + " at the cycle of the timing table");
@@ -111,7 +111,7 @@ void test_proto_reads(TestContext& context) {
       }
     }
 
-    // STATUS.PULSE_READY from a + 12 + C_N + 510 N, as BUILDING clears
+    // STATUS.PULSE_READY from a + 11 + C_N + 510 N, as BUILDING clears
     const uint32_t before = read_at(bench, reg::kStatus, ready - 1 - (edge_cycle ? 1 : 0));
     expect_bits(bench, before, reg::kBuilding | reg::kPulseReady, reg::kBuilding,
                 "STATUS before the pulse is ready");
