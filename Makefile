@@ -72,8 +72,8 @@ include syn/synth.mk
 # Formal proofs and coverage
 # -----------------------------------------------------------------------------
 
--include dv/formal/formal.mk
--include dv/coverage.mk
+include dv/formal/formal.mk
+include dv/coverage.mk
 
 # -----------------------------------------------------------------------------
 # Mutants

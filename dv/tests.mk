@@ -9,12 +9,19 @@ TB_JOBS      ?= 2
 TESTS        ?=
 
 TB_SOURCES   := $(wildcard $(TB_ROOT)/dv/tb/*.cpp)
+
+# The formal properties also run in simulation, bound into the units
+TB_BINDS     := $(TB_ROOT)/dv/formal/kcf_alloc_props_fv.sv \
+                $(TB_ROOT)/dv/formal/kcf_alloc_bind.sv \
+                $(TB_ROOT)/dv/formal/kcf_cpg_gen_props_fv.sv \
+                $(TB_ROOT)/dv/formal/kcf_cpg_bind.sv
 include $(TB_ROOT)/dv/model/model.mk
 
 TB_MODEL     := $(KCF_MODEL_SOURCES)
 TB_DEPENDS   := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.f \
                   $(TB_ROOT)/dv/tb/*.cpp $(TB_ROOT)/dv/tb/*.h \
-                  $(TB_ROOT)/dv/model/*.cpp $(TB_ROOT)/dv/model/*.h)
+                  $(TB_ROOT)/dv/model/*.cpp $(TB_ROOT)/dv/model/*.h \
+                  $(TB_ROOT)/dv/formal/*.sv)
 TB_LARGE_BIN := $(TB_BUILD_DIR)/tb-large/kcf_tb
 TB_SMALL_BIN := $(TB_BUILD_DIR)/tb-small/kcf_tb
 
@@ -31,7 +38,7 @@ TB_VERILATOR := verilator --cc --exe --build -j 2 --assert -Wno-fatal -O2 \
 
 # The compiler output goes to a log, shown only when the build fails
 tb_build = mkdir -p $(2) && cd $(TB_ROOT) && \
-  { $(TB_VERILATOR) -f rtl/kcf_$(1).f $(3) --Mdir $(2) -o kcf_tb \
+  { $(TB_VERILATOR) -f rtl/kcf_$(1).f $(TB_BINDS) $(3) --Mdir $(2) -o kcf_tb \
     $(TB_SOURCES) $(TB_MODEL) > $(2)/build.log 2>&1 || \
     { tail -n 40 $(2)/build.log; exit 1; }; } && \
   echo "testbench $(1) built in $(2)"

@@ -1,0 +1,243 @@
+..
+   ============================================================================
+   formal.rst
+   Formal proofs of generator allocation and pulse banks
+   ============================================================================
+
+#############
+Formal Proofs
+#############
+
+.. sectnum::
+
+********
+Approach
+********
+
+The allocation of generators and pulse banks is proved with SymbiYosys for
+kcf_alloc and for kcf_cpg. These are the invariants that simulation reaches
+least easily: a generator that is never owned twice, a peak that is never lost
+or duplicated, and a pulse bank that is never rewritten under a pulse that
+still reads it.
+
+Every property is written once, in a checker module that sees only the ports
+of its unit (``kcf_alloc_props_fv``) or the start, busy and memory port
+signals of one generator (``kcf_cpg_gen_props_fv``). Bind files attach the
+checkers to every instance, so the same concurrent assertions run in the
+Verilator testbench and in the proofs. Each property is a single clocked
+expression with ``disable iff (!rst_n)``, because the Yosys front end accepts
+no implication or sequence. Temporal facts are carried by small counters in
+the checkers, for example the number of enables since the last request of
+each generator.
+
+A harness per unit (``kcf_alloc_fv``, ``kcf_cpg_fv``) instantiates the unit,
+drives every input freely and states the environment as assumptions. The
+reset is asserted in the first cycle and is free afterwards, so a reset in
+mid-operation is part of every proof. The enable is free in every cycle, so
+every stall pattern is covered as well.
+
+The proofs are unbounded. SymbiYosys runs k-induction with yices at depth 3.
+The unit counters run for up to 305 enables, so the harness adds lemmas that
+tie the unit's pipeline registers, busy counters and hold slots to the
+checker's counters. The lemmas are proved together with the properties, and a
+proof passes only when every assertion of both kinds holds.
+
+**********
+Properties
+**********
+
+kcf_alloc
+=========
+
+The properties of kcf_alloc are listed in the table below. In it B is the busy
+length and H the hold length of the build (B = 129 and H = 179 in the large
+build, B = 255 and H = 305 in the small build), and a request is counted on
+the enable that takes it from the port.
+
+=====================  ====================================================================
+Assertion              Statement
+=====================  ====================================================================
+a_req_index            A request names an existing generator.
+a_req_free             A request names a generator that had no request in the last B
+                       enables.
+a_req_lowest           No lower-numbered generator was free when the request was made.
+a_drop_all_busy        A peak is dropped only when every generator is busy.
+a_drop_accepted        A dropped peak is also counted as accepted.
+a_req_accepted         A request is present exactly when a peak was accepted and not
+                       dropped.
+a_req_source           A request carries an eligible peak of the beat that arrived
+                       4 enables earlier, with that peak's window, position, bank,
+                       threshold and detection samples unchanged.
+a_peak_count           Merged plus accepted peaks equal the eligible peaks of that beat.
+a_evt_window           The event carries the window of that beat.
+a_window_bank          The bank of the window at the input is reported busy.
+a_hold_before_req      The bank of a request was reported busy in every cycle between
+                       the enable that took its peak in and the request.
+a_hold_kept            A requested bank stays reported busy until H enables after the
+                       assignment, whatever the later requests of its generator.
+a_hold_released        A bank is reported busy only while a hold, a request in flight or
+                       the window of a beat ahead of the assignment uses it.
+=====================  ====================================================================
+
+kcf_cpg
+=======
+
+The properties of each generator in kcf_cpg are listed in the table below.
+
+=====================  ====================================================================
+Assertion              Statement
+=====================  ====================================================================
+a_start_idle           A start never reaches a busy generator.
+a_busy_window          A generator is busy from its start for exactly B - 1 further
+                       enables, and never otherwise.
+a_read_pulse           A pulse memory is read only on a start or during a pulse.
+a_read_bank            Every read of a pulse is on the bank given with its start.
+a_write_read           A write and a read never meet on one memory port.
+=====================  ====================================================================
+
+Invariants
+==========
+
+The allocation invariants map onto the assertions as the table below shows.
+
+============================  =====================================================
+Invariant                     Assertions
+============================  =====================================================
+Exclusive ownership           a_req_index, a_req_free, a_start_idle
+Lowest-free choice            a_req_lowest, a_drop_all_busy, a_drop_accepted
+Nothing lost or duplicated    a_req_accepted, a_req_source, a_peak_count,
+                              a_evt_window
+Bank hold                     a_window_bank, a_hold_before_req, a_hold_kept,
+                              a_read_bank, a_read_pulse, a_write_read
+Progress within a bound       a_drop_all_busy, a_hold_released, a_busy_window
+============================  =====================================================
+
+A generator is free again for the first assignment B enables after its last
+one, because a_req_free forbids any earlier request and a_drop_all_busy
+forbids a drop once it counts as free. In kcf_cpg a_busy_window bounds the
+pulse at both ends.
+
+***********
+Environment
+***********
+
+The assumptions of the kcf_alloc harness are listed in the table below. They
+restate the output rules of kcf_detect, which asserts each of them.
+
+======================================================  ====================
+Assumption                                              Source
+======================================================  ====================
+A valid peak carries the window parity of its beat      kcf_detect
+Two valid peaks of a beat are in increasing position    kcf_detect
+A position lies below 2 L                               kcf_detect
+An enabled window with a valid bank has a guard of      register range
+4 to 64
+======================================================  ====================
+
+The assumptions of the kcf_cpg harness are listed in the table below. The
+start arrives from a register that moves on the enable, like the last stage
+of kcf_excess.
+
+======================================================  ======================
+Assumption                                              Source
+======================================================  ======================
+A start names an existing generator, and lane 0 in the  kcf_alloc, kcf_detect
+small build
+A start reaches a generator no earlier than B enables   a_req_free and the
+after its previous start                                fixed correction
+                                                        latency
+A write targets neither the bank of a running pulse,    bank holds of
+nor the bank of the start on the port, nor the bank     kcf_alloc
+of the start one register before it
+======================================================  ======================
+
+The write assumption follows from the hold rule. A reservation holds its bank
+from the assignment, which is 42 enables ahead of the start, until 9 enables
+after the last read of the pulse, and kcf_synth writes only a bank that no
+reservation holds.
+
+*******
+Results
+*******
+
+The proof runs of ``make formal`` are listed in the table below, with their
+run times for two jobs in parallel on a shared machine. Every proof uses the
+configuration of its build, and every result holds for traces of any length.
+
+================  ================================  ====================  ======  ======
+Run               Configuration                     Mode                  Result  Time
+================  ================================  ====================  ======  ======
+kcf_alloc.large   8 generators, B = 129, H = 179    induction, depth 3    proved  46 s
+kcf_alloc.small   6 generators, B = 255, H = 305    induction, depth 3    proved  34 s
+kcf_cpg.large     8 generators, B = 129             induction, depth 3    proved  2 s
+kcf_cpg.small     6 generators, B = 255             induction, depth 3    proved  1 s
+================  ================================  ====================  ======  ======
+
+The whole target, with the cover runs of the next section and the Verilator
+and slang checks of the property modules, takes about 300 s.
+
+************
+Cover points
+************
+
+Cover points show that the assumptions leave the interesting cases reachable,
+so that no property holds vacuously. They run at reduced sizes to keep the
+search short. The kcf_alloc covers use 3 generators and a pulse of 50 beats
+(B = 51, H = 101), the smallest pulse for which a hold spans at most two
+reservations. The kcf_cpg covers use 2 generators with the full pulse length
+of each build, because the generator addresses need it.
+
+The cover points are listed in the table below with the step of the trace
+that reaches each of them.
+
+=====================  =======================================================  ======
+Cover point            Event                                                    Step
+=====================  =======================================================  ======
+c_request              A request on an enable                                   55
+c_merge_two            Both peaks of a beat merged                              55
+c_drop                 A dropped peak                                           55
+c_both_banks_held      Holds open on both banks                                 55
+c_reuse_first_free     A generator reassigned on its first free enable          57
+c_reuse_bank_held      A generator reassigned to the other bank while its old   57
+                       hold is open
+c_start                A start on an enable                                     132
+c_restart_at_end       A start on the enable after the last beat of a pulse     132
+c_write_beside_pulse   A write while a pulse runs                               132
+c_all_busy             Every generator busy                                     132
+=====================  =======================================================  ======
+
+The kcf_alloc searches skip the first 55 steps and the kcf_cpg searches the
+first 132 (large) and 258 (small), because showing that a point is not
+reachable in fewer steps is far slower than reaching it. The small build
+reaches the kcf_cpg points at step 258. The cover runs take 234 s (kcf_alloc),
+37 s (kcf_cpg, large) and 216 s (kcf_cpg, small).
+
+**********
+Simulation
+**********
+
+The four property files (``kcf_alloc_props_fv.sv``, ``kcf_alloc_bind.sv``,
+``kcf_cpg_gen_props_fv.sv`` and ``kcf_cpg_bind.sv``) compile into the
+top-level Verilator testbench after the design files. With them bound, the
+tests smoke, burst, burst_all, reuse_stall, straddle, reset_mid,
+swap_in_flight and random pass in both builds, and no property fires.
+
+***********
+Limitations
+***********
+
+The following is not proved here:
+
+* which peak of a beat is merged, that is the distance to the last accepted
+  peak against the guard, which the reference model checks in simulation,
+* the values of the pulse sums, the products and the rounding in kcf_cpg,
+  which the reference model checks in simulation,
+* the fixed latency of kcf_excess that turns a request into a start, which
+  kcf_iteration asserts in simulation,
+* that kcf_synth writes only a bank that no reservation holds, which the
+  kcf_cpg proof assumes.
+
+The lemmas refer to internal registers of kcf_alloc and kcf_cpg_gen by name,
+so they must follow any change to those registers. A lemma that no longer
+holds makes the induction fail, and the run then reports a failure rather
+than a pass.
