@@ -94,7 +94,8 @@ in time, the report is missing, which is decided in cycle t + 1025. Updates and
 commits read the powers of the latest report that was taken as the report of a
 window, in the cycle in which they start, and they read zero for every carrier
 before the first such report. With one report per window this is the report of
-the window being updated.
+the window being updated. Every report is matched to its window in this way,
+whether or not that window has a valid bank and is measured.
 
 Logarithm
 =========
@@ -158,7 +159,9 @@ Controller
 The carriers in use are the measured carriers that are enabled in the table in
 force and have B_k nonzero. With n carriers in use, no commit pending and n of
 at least 2, the log weights of the carriers in use move as follows, with mu
-the value of FAIR_STEP.
+the value of FAIR_STEP. FAIR_STEP, FAIR_FLOOR and FAIR_CEILING are read in the
+cycle in which an update or a commit placement starts, and software must not
+write them while one is pending or running.
 
 1. h and l are the largest and smallest rho_k, and the midpoint is
    mid = (h + l) >> 1.

@@ -10,7 +10,8 @@ Access rules
 The register file is an APB4 slave with a 12-bit byte address. Every register
 is 32 bits wide and word aligned. Reads and writes complete with ``pready``
 high in the first access cycle, except the prototype data register, which waits
-for an idle cycle of the prototype memory port (at most four cycles). The
+for an idle cycle of the prototype memory port. It has at most four wait
+cycles, so ``pready`` is high in the fifth access cycle at the latest. The
 access types used in the map are given in the table below.
 
 ======  ===========================================================================
@@ -110,7 +111,8 @@ Bit    Flag                Set when
 2      ZERO_POWER          A report gave zero power for an enabled carrier
 3      PROTO_REFUSED       A prototype or energy write to a slot in use was refused
 4      SIDEBAND_INDEX      A power report beat had a carrier index beyond the build
-5      SHORT_WINDOW        A marker came fewer than 8192 beats into a window
+5      SHORT_WINDOW        A marker entered the pipeline fewer than 8192 beats into
+                           a window
 6      QUIET_WINDOW        A weight update found no correction energy in its window
 =====  ==================  =========================================================
 
@@ -157,7 +159,7 @@ slot. A write to PROTO_DATA or SLOT_ENERGY for a slot that an enabled carrier
 of the table in force, of the shadow table or of the build in progress uses
 returns ``pslverr``, changes nothing and sets FLAGS.PROTO_REFUSED. A slot
 number beyond the build in PROTO_ADDR is refused the same way on any access to
-PROTO_DATA.
+PROTO_DATA, and such a read returns zero.
 
 Statistics
 ==========
@@ -188,6 +190,8 @@ STATS_CLEAR and a publication                 The _LAST registers take the publi
                                               and the _TOTAL registers and WINDOW_COUNT clear
 A window start and STATUS.PULSE_READY rising  Order free: this window or the next takes the pulse
 A window start and a register read            The read returns the value of its setup cycle
+A commit request and a window start that      Order free: the window may take the pulse, or
+takes an update's complete pulse              the request may abandon it
 ============================================  =================================================
 
 A commit whose CTRL write has its access cycle in cycle a is seen by every

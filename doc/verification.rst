@@ -78,6 +78,7 @@ fair_backpressure  Weights, estimates and output unchanged by a stall after a st
 fair_swap          EVM-to-budget spread per window after a move and a budget change
 fair_corners       Quiet window, zero power, missing report, new and single carriers
 fair_drift         Mean log weight of the carriers in use through power steps
+proto_release      Prototype slot released once a moved carrier's table is in force
 =================  ==============================================================
 
 ************

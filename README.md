@@ -41,12 +41,12 @@ set each carrier's share of that noise.
 - Composite pulse synthesis from per-carrier prototypes and an NCO into the
   free bank, with the carrier table, the controls and the new bank taking
   effect together at a window start.
-- Weight normalization to unit center gain.
+- A per-window weight loop: correction energy per window, per-carrier EVM
+  estimates from the power sideband, a min-max controller on log weights
+  that keeps their mean, commit-time placement of changed or new carriers,
+  and normalization to unit center gain.
 - APB4 registers with shadowed controls and carrier table, a prototype memory
   window with write protection, and per-window statistics.
-
-The per-window fairness loop (EVM estimate and weight controller) is listed
-under known issues while it is being completed.
 
 ## Builds
 
@@ -84,5 +84,23 @@ make lint elab test
 read_slang, GNU make and g++.
 
 ## Measured results
+
+Every figure below was measured on this repository by the make target named
+beside it. The targets of the datapath and the weight loop use OFDM carriers
+with random 256QAM symbols and SciPy-designed prototypes, with the threshold
+7 dB above the input RMS.
+
+| Measure (target) | Large | Small | Make target and test |
+|---|---|---|---|
+| Output PAPR at 1e-4, 4x-interpolated, three carriers over 530 MHz (large) or one 100 MHz carrier (small), no drop (within 0.3 dB of 7 dB) | 7.27 dB | 7.06 dB | `make test`, papr |
+| Output PAPR at 1e-4, carriers filling plus and minus 0.45 Fs, no drop (within 0.3 dB of 7 dB) | 7.54 dB | 7.69 dB | `make test`, papr_full (known issue) |
+| Output error against the double-precision model (at least 70 dB below signal) | 77.7 dB | 79.0 dB | `make test`, accuracy |
+| Correction error, whole input range (below 2^-15 of full scale) | 0.36 x 2^-15 | 0.36 x 2^-15 | `make test`, unit_excess |
+| Largest over smallest EVM/budget after 16 windows, four carriers over 10 dB and budgets over 2:1 (at most 1.15) | 1.076 | 1.045 | `make test`, fairness |
+| Same ratio in every window after a swap that moves a carrier and changes a budget (at most 1.15) | 1.063 to 1.133 | 1.024 to 1.091 | `make test`, fair_swap |
+| EVM estimate against the measured EVM (within 0.5 dB) | 1.16 dB | 0.63 dB | `make test`, fairness (known issue) |
+| Pulse center after every swap (1.0 within one LSB) | exactly 1.0 | exactly 1.0 | `make test`, fair_corners |
+| Bit-exact output against the reference model | every test | every test | `make test` |
+
 
 ## Known issues
