@@ -23,11 +23,12 @@ Yosys reads the file list of the build through its slang frontend with
 ``SYNTHESIS`` defined, so the assertions are left out. The two RAM wrappers are
 replaced by their macro views in ``syn/``, and the macros enter as black boxes
 from their liberty files. The design is flattened, multipliers are Booth
-encoded and the flops are mapped to the sequential library. ABC then maps the
-logic with a delay target of 1900 ps, which leaves room for the clock-to-output
-and setup time of a flop, and buffers and sizes the nets it sees. The run stops
-if a memory with a write port and more than 4,096 bits would be built from
-flops. Constant tables have no write port and are built from logic.
+encoded, carry chains are built as Kogge-Stone prefix trees and the flops are
+mapped to the sequential library. ABC then maps the logic with a delay target
+of 1900 ps, which leaves room for the clock-to-output and setup time of a flop,
+and buffers and sizes the nets it sees. The run stops if a memory with a write
+port and more than 4,096 bits would be built from flops. Constant tables have
+no write port and are built from logic.
 
 OpenSTA reads the same libraries, the netlist and ``syn/kcf.sdc``. Its report
 gives the run time and memory of the synthesis, the setup summary, the ten

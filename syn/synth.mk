@@ -1,0 +1,97 @@
+# =============================================================================
+# synth.mk
+# ASAP7 synthesis and static timing, run outside CI
+# =============================================================================
+
+STA       ?= sta
+TIME      ?= /usr/bin/time
+
+SYN_BUILD ?= large
+SYN_TOP   ?= kcf_top
+SYN_OUT   ?= $(BUILD_DIR)/syn
+SYN_UNITS := kcf_detect kcf_alloc kcf_excess kcf_cpg kcf_cancel kcf_ctrl kcf_regs
+
+# The ABC target leaves room for the clock-to-output and setup time of a flop
+SYN_ABC_DELAY       ?= 1900
+SYN_MEMORY_MAX_BITS := 4096
+
+SYN_PDK_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIB_DIR      = $(BUILD_DIR)/syn/lib
+SYN_STD_NAMES   := asap7sc7p5t_AO_RVT_SS_nldm_211120 \
+                   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+                   asap7sc7p5t_OA_RVT_SS_nldm_211120 \
+                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
+                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123
+SYN_MACRO_NAMES := fakeram7_256x32 \
+                   fakeregfile_128x64
+SYN_STD_LIBS    := $(SYN_STD_NAMES:%=$(SYN_LIB_DIR)/%.lib)
+SYN_MACRO_LIBS  := $(SYN_MACRO_NAMES:%=$(SYN_LIB_DIR)/%.lib)
+SYN_SECTIONS    := Run Setup "Worst paths" "Failing stages" Cells "End of report"
+
+.PHONY: synth synth-units $(SYN_UNITS:%=synth-unit-%)
+
+# -----------------------------------------------------------------------------
+# Liberty files
+# -----------------------------------------------------------------------------
+
+# Yosys, ABC and OpenSTA read the PDK's libraries uncompressed, so they are
+# expanded under build/ at run time.
+$(SYN_LIB_DIR)/%.lib:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@mkdir -p $(@D)
+	@if [ -f $(SYN_PDK_LIB_DIR)/$*.lib.gz ]; then \
+	  gzip -dc $(SYN_PDK_LIB_DIR)/$*.lib.gz > $@.tmp; \
+	elif [ -f $(SYN_PDK_LIB_DIR)/$*.lib ]; then \
+	  cp $(SYN_PDK_LIB_DIR)/$*.lib $@.tmp; \
+	else \
+	  echo "error: $*.lib is not in $(SYN_PDK_LIB_DIR)" >&2; exit 1; \
+	fi
+	@mv $@.tmp $@
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing
+# -----------------------------------------------------------------------------
+
+# $(1) is the top module and $(2) the output directory
+define syn_run
+	$(call need_tool,$(YOSYS))
+	$(call need_tool,$(STA))
+	$(call need_tool,$(TIME))
+	@mkdir -p $(2)
+	@rm -f $(2)/$(1).v $(2)/report.txt
+	SYN_TOP=$(1) \
+	SYN_FILE_LIST=rtl/kcf_$(SYN_BUILD).f \
+	SYN_NETLIST=$(2)/$(1).v \
+	SYN_STD_LIBS="$(SYN_STD_LIBS)" \
+	SYN_DFF_LIB=$(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	SYN_MACRO_DIR=syn \
+	SYN_ABC_DELAY=$(SYN_ABC_DELAY) \
+	SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
+	$(TIME) -v -o $(2)/yosys.time \
+	  $(YOSYS) -q -l $(2)/yosys.log -c syn/synth.tcl
+	SYN_TOP=$(1) \
+	SYN_BUILD=$(SYN_BUILD) \
+	SYN_NETLIST=$(2)/$(1).v \
+	SYN_SDC=syn/kcf.sdc \
+	SYN_STD_LIBS="$(SYN_STD_LIBS)" \
+	SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	SYN_TIME=$(2)/yosys.time \
+	SYN_REPORT=$(2)/report.txt \
+	SYN_PATHS=$(2)/paths.txt \
+	$(STA) -no_splash -exit syn/sta.tcl > $(2)/sta.log 2>&1
+	@! grep -E "^Error" $(2)/sta.log
+	@for section in $(SYN_SECTIONS); do \
+	  grep -qx "$$section" $(2)/report.txt || \
+	    { echo "error: $(2)/report.txt has no section $$section" >&2; exit 1; }; \
+	done
+	@sed -n '/^Run$$/,/^Worst paths$$/p' $(2)/report.txt | grep -v -e '^---' -e '^Worst paths$$'
+endef
+
+synth: rtl/kcf_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
+	$(call syn_run,$(SYN_TOP),$(SYN_OUT))
+
+synth-units: $(SYN_UNITS:%=synth-unit-%)
+
+$(SYN_UNITS:%=synth-unit-%): synth-unit-%: rtl/kcf_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
+	$(call syn_run,$*,$(BUILD_DIR)/syn/units/$(SYN_BUILD)/$*)
