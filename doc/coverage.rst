@@ -85,12 +85,10 @@ Results
 *******
 
 The figures per module are given in the table below. They were measured
-with the 19 top-level tests that pass in each build and with the detection
-and correction unit testbenches. The known failures (fairness, papr_full and
-proto_reads) did not contribute. The control unit testbenches of
-``dv/unit/synth`` did not build, because their source list lacks the weight
-loop modules, and the weight loop testbench of ``dv/unit/fair`` is not yet in
-the unit list, so neither contributed.
+with ``make coverage`` on every top-level test that passes in both builds (24
+in each) and with the unit testbenches of detection, correction, the control
+cluster and the weight loop. The known failures (fairness and papr_full) did
+not contribute. The run took 673 s from clean.
 
 ================  =====================  ===================
 Module            Lines                  Branches
@@ -110,22 +108,22 @@ kcf_excess_mul    4/4 (100%)             4/4 (100%)
 kcf_fair          55/57 (96.5%)          60/62 (96.8%)
 kcf_fair_div      23/23 (100%)           12/12 (100%)
 kcf_fair_log      24/24 (100%)           10/10 (100%)
-kcf_fair_loop     252/259 (97.3%)        62/66 (93.9%)
+kcf_fair_loop     252/259 (97.3%)        64/66 (97.0%)
 kcf_fair_math     107/107 (100%)         34/34 (100%)
 kcf_halfband      43/43 (100%)           15/15 (100%)
 kcf_iteration     3/3 (100%)             2/2 (100%)
 kcf_ram_1p        1/1 (100%)             4/4 (100%)
 kcf_ram_1r1w      2/2 (100%)             4/4 (100%)
 kcf_recip         13/13 (100%)           10/10 (100%)
-kcf_regs          159/159 (100%)         51/52 (98.1%)
+kcf_regs          159/159 (100%)         52/52 (100%)
 kcf_rsqrt         13/13 (100%)           12/12 (100%)
 kcf_rst_sync      1/1 (100%)             2/2 (100%)
 kcf_stats         64/64 (100%)           11/12 (91.7%)
-kcf_synth         58/60 (96.7%)          33/34 (97.1%)
+kcf_synth         60/60 (100%)           34/34 (100%)
 kcf_synth_dp      91/93 (97.8%)          23/24 (95.8%)
 kcf_top           6/6 (100%)             4/4 (100%)
 kcf_window        46/46 (100%)           14/14 (100%)
-**All**           **1343/1358 (98.9%)**  **566/577 (98.1%)**
+All               1345/1358 (99.0%)      570/577 (98.8%)
 ================  =====================  ===================
 
 **********
