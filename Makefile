@@ -79,11 +79,26 @@ include dv/coverage.mk
 # Mutants
 # -----------------------------------------------------------------------------
 
-.PHONY: mutants mutant_test
+.PHONY: mutants mutants-eqy mutant_test
+
+MUTANT_EQY_ROWS := 17 19
 
 # Planted faults, each applied to a copy of the tree by scripts/mutants.py
 mutants:
 	python3 scripts/mutants.py run --jobs 3
+
+# Rows proved equivalent to the RTL, in both builds
+mutants-eqy: $(MUTANT_EQY_ROWS:%=mutants-eqy-%)
+
+mutants-eqy-%: dv/mutants/eqy/m%.eqy dv/mutants/mutants.tsv
+	$(call need_tool,eqy)
+	@mkdir -p $(BUILD_DIR)/mutants/eqy/m$*
+	python3 scripts/mutants.py copy --ids $* --out $(BUILD_DIR)/mutants/eqy/m$*
+	sed 's/^read_slang /read_slang -DKCF_BUILD_SMALL /' $< > $(BUILD_DIR)/mutants/eqy/m$*-small.eqy
+	eqy -f -j 2 -d $(BUILD_DIR)/mutants/eqy/m$*-large $< > $(BUILD_DIR)/mutants/eqy/m$*-large.log
+	eqy -f -j 2 -d $(BUILD_DIR)/mutants/eqy/m$*-small $(BUILD_DIR)/mutants/eqy/m$*-small.eqy \
+	  > $(BUILD_DIR)/mutants/eqy/m$*-small.log
+	@echo "row $*: equivalent to the RTL in both builds"
 
 # The test that a mutant row names, run inside the mutant's copy
 mutant_test:

@@ -109,3 +109,107 @@ Prototype write to a slot in use                     regs
 Backpressure for more than one pulse length          swap_in_flight
 Reset with pulses running and a build in progress    reset_mid
 ===================================================  =============================
+
+**************
+Planted faults
+**************
+
+The planted faults are deliberate test bugs. Each is a one-line change to one
+RTL line, and ``scripts/mutants.py`` applies it to a copy of the tree under
+``build/mutants``, never to the design itself, and runs the copy against the
+test named in its row of ``dv/mutants/mutants.tsv``. A fault is killed when
+that test fails, and a stop by the cycle watchdog of the testbench counts as a
+failure. A build error or a wall-clock time-out is not a kill.
+
+The lines were drawn once with ``shuf`` on a fixed random source, half from
+control logic and half from datapath logic, and each fault was taken from a
+fixed list of operators. The table was committed before the first run. A row
+leaves the table only when its fault does not build or its line is gone, and
+later draws append rows on lines not yet drawn
+(``python3 scripts/mutants.py draw --add N --kind data``). Rows that leave are
+kept with the status ``no-build`` or ``line-gone``.
+
+Outcome
+=======
+
+The outcome of the table is given below.
+
+======================  =====  =======================================
+Rows                    Count  Ids
+======================  =====  =======================================
+Drawn                   35     1 to 35
+Did not build           5      21, 24, 26, 27, 31
+Killed                  27     All others
+Proved equivalent       2      17, 19
+Waived                  1      13
+Survived                0
+======================  =====  =======================================
+
+The four rows that did not build in the first run (21, 24, 26 and 27) were
+datapath rows. Three stop Verilator with a width or range warning, which the
+unit test makefiles treat as fatal, and one trips the elaboration check on the
+interpolator latency. Rows 31 to 34 were drawn in their place. Row 31 did not
+build either and row 35 was drawn for it.
+
+Reassigned tests
+================
+
+Four rows survived the test first named for their unit. Each is killed by the
+test given in the table below.
+
+===  =================================================  ==============  =============
+Row  Fault                                              First test      Killed by
+===  =================================================  ==============  =============
+1    Reset of the slots-in-use register inverted, so    smoke           regs
+     prototype write protection never acts
+6    Commit applied on any complete pulse, so a weight  swap_in_flight  fair_corners
+     update pulse applies a phantom commit
+11   Bank hold of the previous pulse dropped            burst           reuse_stall
+12   Slot of the last build kept write-protected after  smoke           proto_release
+     no table or build uses it
+===  =================================================  ==============  =============
+
+Row 12 survived every existing test, so ``proto_release`` was written for it
+from the prototype memory rules of the register map. Its stimulus was chosen
+after reading the mutated line, while its expected values come from the
+register map and the reference model. Note that a carrier move
+alone does not expose the fault, because the next build already uses the new
+slot. The test therefore ends with a commit of a table with no enabled carrier,
+which needs no build, and then expects writes to both slots to succeed.
+
+Equivalent rows
+===============
+
+Rows 17 and 19 cannot change any output and are proved equivalent to the RTL
+with eqy. Each proof reads the module alone with ``read_slang``, the RTL as
+gold and the mutated copy as gate, and runs in both builds. The proofs are
+listed in the table below.
+
+===  ===============  ==============================================  ========
+Row  Module           Fault                                           Proof
+===  ===============  ==============================================  ========
+17   kcf_synth_dp     Arithmetic shift of the tap offset made         m17.eqy
+                      logical, on a sum cut to 8 bits
+19   kcf_alloc        Cast of a 2-bit peak position narrowed to       m19.eqy
+                      DIST_W - 1 bits, still wider than the field
+===  ===============  ==============================================  ========
+
+``make mutants-eqy`` runs both proofs in both builds in about 5 minutes. Both
+pass. As a check of the setup, the same eqy script run against row 11, which
+a test kills, reports the designs as different.
+
+Waiver
+======
+
+Row 13 sets the reset value of the stage 1 marker flop of kcf_cancel to 1. It
+is waived because the flop is shifted out ahead of the first input beat while
+the outputs are still masked, so no port can show it. It is the only waiver.
+
+Run
+===
+
+``make mutants`` runs every active row, three copies at a time, and prints the
+outcome of each row and then ``N passed, M failed`` for killed and surviving
+rows. It exits non-zero when an active row survives or does not build. The
+equivalent, waived and no-build rows are listed but not run. The last full run
+killed 27 of 27 active rows in 7.6 minutes of wall-clock time.

@@ -5,7 +5,11 @@
 # =============================================================================
 """Usage:
   mutants.py draw  [--count N]   draw the table once (refuses if it exists)
+  mutants.py draw  --add N [--kind data|control]
+                                 append N rows on lines not yet drawn
   mutants.py run   [--ids 1,2]   apply each row to a copy and run its test
+  mutants.py copy  --ids 17 --out DIR
+                                 write the mutated file of one row to DIR
 """
 
 import argparse
@@ -24,6 +28,13 @@ SEED_TEXT = "kohima-cfr mutant draw"
 NOTE = ("# Deliberate test bugs: each row is a one-line fault planted in a copy\n"
         "# of the RTL to show that the named test catches it. None of them is\n"
         "# ever applied to the design itself.\n")
+
+COLUMNS = ["id", "file", "line", "class", "old", "new", "test", "status",
+           "note"]
+
+# Row states: only active rows are run; an equivalent row is covered by its
+# proof under dv/mutants/eqy and a waived row carries its reason in the note
+STATES = ("active", "no-build", "line-gone", "equivalent", "waived")
 
 # Units and the test that is expected to catch a fault in each
 UNIT_TEST = {
@@ -138,6 +149,23 @@ def shuf(lines, count):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def read_table():
+    with open(TABLE) as handle:
+        body = [line for line in handle if not line.startswith("#")]
+    rows = list(csv.DictReader(body, delimiter="\t"))
+    for row in rows:
+        if row.get("status") not in STATES:
+            sys.exit("mutants.py: row %s has no valid status" % row["id"])
+    return rows
+
+
+def write_row(out, number, row, kind):
+    name, line, code, _, unit = row
+    new = mutate(code, number)
+    out.writerow([number, "rtl/" + name, line, kind, code.strip(),
+                  new.strip(), UNIT_TEST[unit], "active", ""])
+
+
 def draw(count):
     if os.path.exists(TABLE):
         sys.exit("mutants.py: the table exists; later draws only add rows")
@@ -151,19 +179,32 @@ def draw(count):
     with open(TABLE, "w", newline="") as handle:
         handle.write(NOTE)
         out = csv.writer(handle, delimiter="\t", lineterminator="\n")
-        out.writerow(["id", "file", "line", "class", "old", "new", "test"])
+        out.writerow(COLUMNS)
         for number, key in enumerate(picked, start=1):
-            name, line, code, kind, unit = rows[int(key)]
-            new = mutate(code, number)
-            out.writerow([number, "rtl/" + name, line, kind, code.strip(),
-                          new.strip(), UNIT_TEST[unit]])
+            row = rows[int(key)]
+            write_row(out, number, row, row[3])
 
 
-def run_one(row):
-    work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
-    target = os.path.join(work, row["file"])
+def draw_more(count, kind):
+    # A line already drawn is known by its file and text, because its number
+    # can move while the RTL is edited
+    table = read_table()
+    taken = {(row["file"], row["old"]) for row in table}
+    rows = candidate_lines()
+    keys = [str(index) for index, row in enumerate(rows)
+            if row[3] == kind and
+            ("rtl/" + row[0], row[2].strip()) not in taken]
+    picked = shuf(keys, count)
+    first = max(int(row["id"]) for row in table) + 1
+    with open(TABLE, "a", newline="") as handle:
+        out = csv.writer(handle, delimiter="\t", lineterminator="\n")
+        for number, key in enumerate(picked, start=first):
+            write_row(out, number, rows[int(key)], kind)
+            print("added row", number, rows[int(key)][0], rows[int(key)][1])
+
+
+def apply(row, tree):
+    target = os.path.join(tree, row["file"])
     with open(target) as handle:
         lines = handle.readlines()
     index = int(row["line"]) - 1
@@ -171,11 +212,21 @@ def run_one(row):
         # The line may have moved; it is gone only if its text is
         matches = [n for n, text in enumerate(lines) if row["old"] in text]
         if len(matches) != 1:
-            return "line-gone"
+            return False
         index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
+    return True
+
+
+def run_one(row):
+    work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply(row, work):
+        shutil.rmtree(work, ignore_errors=True)
+        return "line-gone"
     proc = subprocess.run(["make", "-C", work, "mutant_test",
                            "MUTANT_TEST=" + row["test"]],
                           capture_output=True, text=True)
@@ -190,10 +241,11 @@ def run_one(row):
 
 
 def run(ids, jobs):
-    with open(TABLE) as handle:
-        body = [line for line in handle if not line.startswith("#")]
-    rows = [row for row in csv.DictReader(body, delimiter="\t")
-            if not ids or row["id"] in ids]
+    table = read_table()
+    if ids:
+        rows = [row for row in table if row["id"] in ids]
+    else:
+        rows = [row for row in table if row["status"] == "active"]
     os.makedirs(os.path.dirname(RESULTS), exist_ok=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -206,24 +258,57 @@ def run(ids, jobs):
     with open(RESULTS, "w") as handle:
         for row in rows:
             handle.write(row["id"] + "\t" + results[row["id"]] + "\n")
-    killed = sum(1 for v in results.values() if v == "killed")
-    survived = [i for i, v in results.items() if v == "survived"]
-    other = len(results) - killed - len(survived)
+
+    # Summary over the rows run, then the rows left out of the run
+    killed = [r["id"] for r in rows if results[r["id"]] == "killed"]
+    survived = [r["id"] for r in rows if results[r["id"]] == "survived"]
+    broken = [r["id"] for r in rows
+              if results[r["id"]] in ("build-error", "line-gone")]
+    failed = [r["id"] for r in rows if r["status"] == "active" and
+              results[r["id"]] != "killed"]
     print("mutants: %d killed, %d survived, %d did not build or lost their line"
-          % (killed, len(survived), other))
-    print("%d passed, %d failed" % (killed, len(survived)))
-    return 1 if survived else 0
+          % (len(killed), len(survived), len(broken)))
+    for state in STATES[1:]:
+        left = [r["id"] for r in table
+                if r["status"] == state and r not in rows]
+        if left:
+            print("not run, %s: %s" % (state, " ".join(left)))
+    if failed:
+        print("active rows not killed: " + " ".join(failed))
+    print("%d passed, %d failed" % (len(killed), len(survived)))
+    return 1 if failed else 0
+
+
+def copy_file(ident, out):
+    # The mutated file alone, for an equivalence proof against the RTL
+    row = [r for r in read_table() if r["id"] == ident][0]
+    tree = os.path.join(out, "tree")
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(os.path.dirname(os.path.join(tree, row["file"])))
+    shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(tree, row["file"]))
+    if not apply(row, tree):
+        sys.exit("mutants.py: the line of row %s is gone" % ident)
+    shutil.move(os.path.join(tree, row["file"]),
+                os.path.join(out, os.path.basename(row["file"])))
+    shutil.rmtree(tree)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("command", choices=["draw", "run", "copy"])
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--add", type=int, default=0)
+    parser.add_argument("--kind", choices=["control", "data"], default="data")
     parser.add_argument("--ids", default="")
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--out", default="")
     args = parser.parse_args()
-    if args.command == "draw":
+    if args.command == "draw" and args.add:
+        draw_more(args.add, args.kind)
+    elif args.command == "draw":
         draw(args.count)
+    elif args.command == "copy":
+        copy_file(args.ids, args.out)
     else:
         sys.exit(run([i for i in args.ids.split(",") if i], args.jobs))
 

@@ -1112,6 +1112,7 @@ const std::vector<TestCase>& test_list() {
       {"fair_swap", 2323, test_fair_swap},
       {"fair_corners", 2424, test_fair_corners},
       {"fair_drift", 2525, test_fair_drift},
+      {"proto_release", 2626, test_proto_release},
   };
   return tests;
 }

@@ -184,6 +184,7 @@ void test_fair_backpressure(TestContext& context);
 void test_fair_swap(TestContext& context);
 void test_fair_corners(TestContext& context);
 void test_fair_drift(TestContext& context);
+void test_proto_release(TestContext& context);
 
 }  // namespace kcf_tb
 
