@@ -110,6 +110,29 @@ Backpressure for more than one pulse length          swap_in_flight
 Reset with pulses running and a build in progress    reset_mid
 ===================================================  =============================
 
+*******************************
+Test conditions and open points
+*******************************
+
+The target tests run under the conditions below, which the specification
+leaves to the test.
+
+* The fairness tests use windows of one OFDM symbol, 16384 beats in both
+  builds, so that every window's EVM is measured on whole symbols. The other
+  weight-loop tests use the minimum window of 8192 beats.
+* PAPR is the 1e-4 point of the CCDF of the instantaneous power of the
+  4x-interpolated output over its mean power, and it is compared with the
+  threshold, which is set 7 dB above the RMS of the input. Cancellation lowers
+  the output power by about 0.07 dB with carriers that fill the band.
+* The specification does not give the pipeline step of an assignment relative
+  to the beat of its peak, so the model knows the first cycle of a pass that
+  waits for a free bank only to within four beats. Tests keep window starts
+  away from such a completion, and the model flags any start that comes near
+  one.
+* A commit request and a window start that takes a complete pulse of a weight
+  update can meet in one cycle. The order is free there, so the model flags
+  the case and no test depends on it.
+
 **************
 Planted faults
 **************
