@@ -103,4 +103,24 @@ with random 256QAM symbols and SciPy-designed prototypes, with the threshold
 | Bit-exact output against the reference model | every test | every test | `make test` |
 
 
+Verification figures, each from the make target named:
+
+| Check | Result | Make target |
+|---|---|---|
+| Lint, Verilator -Wall and slang, both builds | no warning, every waiver with a reason | `make lint` |
+| Elaboration in Yosys, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| Top-level tests, both builds | 25 pass in each, 2 known failures in each | `make test` |
+| Unit tests (detection, correction, control cluster, weight loop) | all pass in both builds | `make test` |
+| Line and branch coverage, merged over both builds | 99.0% of lines, 98.8% of branches, every cover point hit | `make coverage` |
+| Formal proofs of allocation and generator ownership, both builds | 4 proofs complete by k-induction (unbounded), 3 cover runs reach every cover | `make formal` |
+| Planted faults | 27 of 27 active rows killed, 2 proved equivalent, 1 waived | `make mutants`, `make mutants-eqy` |
+
 ## Known issues
+
+| Item | Reason |
+|---|---|
+| PAPR target with carriers filling the band | With carriers across plus and minus 0.45 Fs and no dropped peak, the 1e-4 point is 7.54 dB (large) and 7.69 dB (small) for a 7 dB threshold, against a limit of 7.3 dB. Guards from 4 to 64 and sets of eight, five and four carriers were tried, and the model alone gives the same figures. Regrowth between samples after the last iteration and the guard needed to avoid drops leave the residual. The test papr_full runs and is listed in `dv/known_failures.txt`. |
+| EVM estimate accuracy | The estimate lies 1.16 dB (large) and 0.63 dB (small) from the EVM measured by the harness, against a target of 0.5 dB. Corrections of one peak in successive iterations add partly in phase, so the injected noise exceeds the sum of the squared corrections that the estimator uses. The test fairness runs and is listed in `dv/known_failures.txt`; its spread target is met. |
+| Layout | `make pnr` (the OpenROAD flow to routed layout at both corners) and the gate-level simulation from X in Icarus have not been run. |
+| Synthesis timing | See the synthesis figures below. |
+
