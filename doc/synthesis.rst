@@ -32,10 +32,15 @@ no write port and are built from logic.
 
 OpenSTA reads the same libraries, the netlist and ``syn/kcf.sdc``. Its report
 gives the run time and memory of the synthesis, the setup summary, the ten
-worst endpoints, the failing endpoints grouped by unit and register, and the
-cell count and area by cell type. Every flop is named after the signal it
-holds with the suffix ``_reg``. A flop that drives several named nets takes the
-name of one of them, which can be a net of another unit.
+worst endpoints, the worst stages and the cell count and area by cell type. A
+stage groups the endpoints of one register of one unit, with the indices of
+iterations, generators and bits folded. Every failing stage is listed, and at
+least the ten worst. Each stage shows its worst slack, its failing endpoints,
+its start register and the cells and largest fanout on its worst path.
+
+Every flop is named after the signal it holds with the suffix ``_reg``. A flop
+that drives several named nets takes the name of one of them, which can be a
+net of another unit.
 
 Targets
 =======
@@ -70,7 +75,7 @@ File               Contents
 ``yosys.log``      Synthesis log, with every memory and constant table found
 ``yosys.time``     Wall time and peak memory of the synthesis
 ``report.txt``     Timing and area report
-``paths.txt``      The ten worst paths and the worst path of every failing group, in full
+``paths.txt``      The ten worst paths and the worst path of every listed stage
 ``sta.log``        OpenSTA log
 =================  ============================================================
 
@@ -96,14 +101,14 @@ Each macro view tiles the depth and width of its wrapper with one macro type
 and selects the read row with the registered row address. The memories of both
 builds map as given in the table below.
 
-================  =============  ===========  ====================  =====  =====
-Memory            Unit           Words x bits Macro                 Large  Small
-================  =============  ===========  ====================  =====  =====
-Pulse memories    kcf_cpg_gen    256 x 32     fakeram7_256x32       96     48
-Prototype memory  kcf_synth      2048 x 32,   fakeram7_256x32       8      4
-                                 1024 x 32
-Delay lines       kcf_delay      128 x 64     fakeregfile_128x64    6      2
-================  =============  ===========  ====================  =====  =====
+================  ===========  ===============  ==================  =====  =====
+Memory            Unit         Words x bits     Macro               Large  Small
+================  ===========  ===============  ==================  =====  =====
+Pulse memories    kcf_cpg_gen  256 x 32         fakeram7_256x32     96     48
+Prototype memory  kcf_synth    2048 or 1024     fakeram7_256x32     8      4
+                               x 32
+Delay lines       kcf_delay    128 x 64         fakeregfile_128x64  6      2
+================  ===========  ===============  ==================  =====  =====
 
 The large build thus has 104 one-port macros and 6 register files, and the
 small build 52 and 2. Eight 256 x 32 macros hold the prototype memory of the
@@ -158,27 +163,89 @@ The exceptions of the table below all apply to the reset. The reset tree is not
 buffered before placement, so its delays would be meaningless, and only data
 pins are timed here.
 
-===================================================  ==========================
-Exception                                            Paths removed
-===================================================  ==========================
-``set_false_path -from rst_n``                       From the reset port
-``set_false_path -to`` every ``RESETN`` and ``SETN``  Recovery and removal checks
-``set_false_path -through`` the nets on those pins   Data paths through the
-                                                     reset net (stream ready)
-===================================================  ==========================
+====================================================  =========================
+Exception                                             Paths removed
+====================================================  =========================
+``set_false_path -from`` the port ``rst_n``           From the reset port
+``set_false_path -to`` the pins ``RESETN``, ``SETN``  Recovery and removal
+                                                      checks
+``set_false_path -through`` the nets on those pins    Data paths through the
+                                                      reset net (stream ready)
+====================================================  =========================
 
 *******
 Results
 *******
 
-RESULTS
+The numbers in this section were measured with the flow as described, on the
+RTL of the large build at the time of the run. Every new run writes its own
+numbers to ``build/syn/report.txt``.
 
-**************
+Block
+=====
+
+The results of ``make synth`` are given in the table below.
+
+====================================  ==========================================
+Quantity                              Value
+====================================  ==========================================
+Synthesis wall time                   1 h 08 min
+Synthesis peak memory                 4.68 GB
+OpenSTA run time                      2 min
+Cells                                 1,043,380
+Area                                  177,275 um2
+Macro area                            37,426 um2 (104 + 6 macros)
+Flop area                             35,912 um2
+Worst setup slack                     -1170.7 ps
+Total negative slack                  -3,596,272 ps
+Failing endpoints                     3,072
+Worst setup slack of other endpoints  428.5 ps
+Worst hold slack, ideal clock         66.0 ps
+====================================  ==========================================
+
+Almost all of the synthesis time is spent in ABC. The run takes longer than
+the 40 minutes planned for it, so the units are also synthesized one by one
+with the same constraints.
+
+Every failing endpoint is a write data pin of a pulse memory. The pulse write
+register of ``kcf_cpg`` exists once per iteration, but the three copies hold
+the same value, so synthesis merges them into one flop. That flop drives the
+data pin of all 96 pulse memories through one inverter, a load of 480 fF, and
+ABC does not buffer a net that ends on macro pins. The path has no logic, so
+the buffer tree that placement inserts closes it and the RTL needs no change.
+The worst path with logic runs from the active carrier table to the bank
+energy register of ``kcf_fair`` through 35 cells.
+
+Units
+=====
+
+The results of ``make synth-units`` are given in the table below. The worst
+path of ``kcf_ctrl`` starts at an input port, so it carries the block input
+delay. Inside the block the same path has 428.5 ps of slack.
+
+=============  =========  ===========  ======  ==============  ==========
+Unit           Cells      Area (um2)   Macros  Worst slack     Wall time
+=============  =========  ===========  ======  ==============  ==========
+kcf_detect     122,899    17,185       0       333.7 ps        5 min 26 s
+kcf_alloc      4,084      625          0       762.3 ps        3 s
+kcf_excess     64,998     8,683        0       583.2 ps        6 min 24 s
+kcf_cpg        121,205    26,698       32      512.4 ps        7 min 20 s
+kcf_cancel     4,157      1,183        2       775.2 ps        4 s
+kcf_ctrl       68,258     11,558       8       101.6 ps        1 min 48 s
+kcf_regs       17,608     2,475        0       197.3 ps        11 s
+=============  =========  ===========  ======  ==============  ==========
+
+Every iteration holds one ``kcf_detect``, ``kcf_alloc``, ``kcf_excess``,
+``kcf_cpg`` and ``kcf_cancel``, so these units appear three times in the large
+build.
+
+****************
 What Was Not Run
-**************
+****************
 
 No placement, clock tree synthesis, routing or parasitic extraction was run,
 so every wire has zero load and the clock is ideal. Hold was checked with the
-ideal clock only, and the fast corner was not analyzed. The netlist was not
-simulated. The small build was synthesized as units only (``kcf_cancel`` and
-``kcf_ctrl``), to check its memory mapping.
+ideal clock only, and the fast corner was not analyzed. The reset exceptions
+hold only for this analysis before placement. The netlist was not simulated.
+The small build was synthesized only as ``kcf_cancel`` and ``kcf_ctrl``, to
+check its memory mapping.

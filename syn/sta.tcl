@@ -14,7 +14,7 @@ set report     $::env(SYN_REPORT)
 set path_file  $::env(SYN_PATHS)
 
 set worst_count 10
-set failing_limit 50000
+set path_limit 50000
 
 # The SS libraries carry timing groups on output pins, which are harmless
 suppress_msg 1212
@@ -129,29 +129,36 @@ set wns [worst_slack -max]
 set tns [total_negative_slack -max]
 set whs [worst_slack -min]
 
-# Failing endpoints are grouped by unit and register, and the worst path of
-# each group is described by its start register and its logic. Path objects
-# die at the next path search, so everything is copied out here.
+# Endpoints are grouped by unit and register. Every failing group and at
+# least the ten worst groups are kept, each described by its worst path. Path
+# objects die at the next path search, so everything is copied out here.
 set failing_count 0
 set group_count [dict create]
 set group_text [dict create]
 set group_pin [dict create]
-foreach path [find_timing_paths -path_delay max -slack_max 0 \
-                -group_path_count $failing_limit -endpoint_path_count 1] {
-  incr failing_count
+foreach path [find_timing_paths -path_delay max -group_path_count $path_limit \
+                -endpoint_path_count 1] {
+  set slack [get_property $path slack]
   set key [stage_of [plain_name [get_property $path endpoint]]]
-  dict incr group_count $key
-  if {![dict exists $group_text $key]} {
-    dict set group_text $key [list [get_property $path slack] \
-      [stage_of [plain_name [get_property $path startpoint]]] [path_logic $path]]
-    dict set group_pin $key [get_property $path endpoint]
+  if {$slack < 0} {
+    incr failing_count
+    dict incr group_count $key
   }
+  if {[dict exists $group_text $key] || ($slack >= 0 && [dict size $group_text] >= $worst_count)} {
+    continue
+  }
+  dict set group_text $key [list $slack \
+    [stage_of [plain_name [get_property $path startpoint]]] [path_logic $path]]
+  dict set group_pin $key [get_property $path endpoint]
+}
+if {$failing_count >= $path_limit} {
+  set failing_count "$failing_count or more"
 }
 
 ruled $out "Setup"
 puts $out [format "%-28s %10.1f ps" "Worst setup slack" $wns]
 puts $out [format "%-28s %10.1f ps" "Total negative slack" $tns]
-puts $out [format "%-28s %10d" "Failing endpoints" $failing_count]
+puts $out [format "%-28s %10s" "Failing endpoints" $failing_count]
 puts $out [format "%-28s %10.1f ps" "Worst hold slack (ideal)" $whs]
 
 # -----------------------------------------------------------------------------
@@ -166,20 +173,19 @@ foreach path [find_timing_paths -path_delay max -group_path_count $worst_count -
 }
 
 # -----------------------------------------------------------------------------
-# Failing stages
+# Stages
 # -----------------------------------------------------------------------------
 
-ruled $out "Failing stages"
-if {$failing_count == 0} {
-  puts $out "No endpoint fails setup."
-}
+ruled $out "Stages"
+puts $out [format "%9s  %8s  %s" "Slack" "Failing" "Unit, start register, end register, logic"]
 dict for {key text} $group_text {
   lassign $text slack start logic
   lassign [split_stage $key] unit stage
-  puts $out [format "%9.1f ps  %6d endpoints  %s" $slack [dict get $group_count $key] $unit]
-  puts $out [format "%30s from %s" "" $start]
-  puts $out [format "%30s to   %s" "" $stage]
-  puts $out [format "%30s %s" "" $logic]
+  set count [expr {[dict exists $group_count $key] ? [dict get $group_count $key] : 0}]
+  puts $out [format "%9.1f  %8d  %s" $slack $count $unit]
+  puts $out [format "%19s  from %s" "" $start]
+  puts $out [format "%19s  to   %s" "" $stage]
+  puts $out [format "%19s  %s" "" $logic]
 }
 
 # -----------------------------------------------------------------------------

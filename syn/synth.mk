@@ -26,7 +26,7 @@ SYN_MACRO_NAMES := fakeram7_256x32 \
                    fakeregfile_128x64
 SYN_STD_LIBS    := $(SYN_STD_NAMES:%=$(SYN_LIB_DIR)/%.lib)
 SYN_MACRO_LIBS  := $(SYN_MACRO_NAMES:%=$(SYN_LIB_DIR)/%.lib)
-SYN_SECTIONS    := Run Setup "Worst paths" "Failing stages" Cells "End of report"
+SYN_SECTIONS    := Run Setup "Worst paths" Stages Cells "End of report"
 
 .PHONY: synth synth-units $(SYN_UNITS:%=synth-unit-%)
 
