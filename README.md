@@ -103,6 +103,23 @@ with random 256QAM symbols and SciPy-designed prototypes, with the threshold
 | Bit-exact output against the reference model | every test | every test | `make test` |
 
 
+Synthesis of the large build in ASAP7 (RVT, slow corner, before placement,
+`make synth`) gives 1,043,380 cells and 177,275 um2, of which 37,426 um2 are
+104 one-port 256x32 macros and six 128x64 register files. Every logic path
+meets 2.034 ns with 428.5 ps to spare, and the pulse-memory write broadcast is
+listed under known issues. The unit runs (`make synth-units`) give the worst
+setup slack of each unit alone in the table below.
+
+| Unit | Worst setup slack |
+|---|---|
+| kcf_detect | +333.7 ps |
+| kcf_alloc | +762.3 ps |
+| kcf_excess | +583.2 ps |
+| kcf_cpg | +512.4 ps |
+| kcf_cancel | +775.2 ps |
+| kcf_ctrl | +101.6 ps |
+| kcf_regs | +197.3 ps |
+
 Verification figures, each from the make target named:
 
 | Check | Result | Make target |
@@ -122,5 +139,7 @@ Verification figures, each from the make target named:
 | PAPR target with carriers filling the band | With carriers across plus and minus 0.45 Fs and no dropped peak, the 1e-4 point is 7.54 dB (large) and 7.69 dB (small) for a 7 dB threshold, against a limit of 7.3 dB. Guards from 4 to 64 and sets of eight, five and four carriers were tried, and the model alone gives the same figures. Regrowth between samples after the last iteration and the guard needed to avoid drops leave the residual. The test papr_full runs and is listed in `dv/known_failures.txt`. |
 | EVM estimate accuracy | The estimate lies 1.16 dB (large) and 0.63 dB (small) from the EVM measured by the harness, against a target of 0.5 dB. Corrections of one peak in successive iterations add partly in phase, so the injected noise exceeds the sum of the squared corrections that the estimator uses. The test fairness runs and is listed in `dv/known_failures.txt`; its spread target is met. |
 | Layout | `make pnr` (the OpenROAD flow to routed layout at both corners) and the gate-level simulation from X in Icarus have not been run. |
-| Synthesis timing | See the synthesis figures below. |
+| Synthesis timing of the pulse-memory write broadcast | Before placement the full large build has a worst setup slack of -1170.7 ps at 491.52 MHz, on the 3,072 write-data pins of the 96 pulse memories. Synthesis merges the per-iteration write registers into one flop that drives every pulse macro through one small inverter, and nothing buffers that net before placement. Every path with logic meets timing (worst +428.5 ps). The fix in the RTL (one write register per generator that synthesis keeps apart) has not been made yet. |
+| Weight-loop accumulator | The 48-bit correction-energy accumulator of kcf_fair adds and saturates in one stage. It meets timing with parallel-prefix adders (+428.5 ps is the worst logic path) but failed by 161.8 ps with ripple carry chains, and it does not follow the rule that an adder over 24 bits has a stage of its own. |
+| Full synthesis time | `make synth` of the full large build takes 68 minutes and 4.7 GB, beyond the 40 minutes the flow aims at, so the units are also synthesized one by one (`make synth-units`). The small build has been synthesized unit by unit only. |
 
