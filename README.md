@@ -80,8 +80,13 @@ small build defines `KCF_BUILD_SMALL` (file lists `rtl/kcf_large.f` and
 make lint elab test
 ```
 
-`.ci/run` runs exactly this. It needs Verilator 5, slang, Yosys with
-read_slang, GNU make and g++.
+`.ci/run` runs this command and then `make formal`, `make coverage`,
+`make mutants` and `make mutants-eqy` side by side. It needs Verilator 5,
+slang, Yosys with read_slang, SymbiYosys, eqy, Yices, GNU make, g++ and
+Python 3. Python with SciPy is needed only to regenerate the committed
+prototype files (`dv/tests/cases/gen_prototypes.py`). `make synth` runs the
+ASAP7 synthesis outside CI and needs OpenSTA and the OpenROAD flow's ASAP7
+platform in `$FLOW_HOME`.
 
 ## Measured results
 
