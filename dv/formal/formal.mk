@@ -75,7 +75,7 @@ formal-runs: $(FV_RUNS:%=formal-run-%)
 $(FV_RUNS:%=formal-run-%): formal-run-%:
 	@file=$(basename $*); task=$(subst .,,$(suffix $*)); \
 	cd $(FV_DIR) && \
-	if TMPDIR=/tmp sby -f --prefix $(FV_BUILD_DIR)/$$file $$file.sby $$task \
+	if TMPDIR=/tmp sby -f --prefix $(FV_BUILD_DIR)/$* $$file.sby $$task \
 	     > $(FV_BUILD_DIR)/$*.log 2>&1; then \
 	  echo PASS > $(FV_BUILD_DIR)/$*.status; \
 	else \
