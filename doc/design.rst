@@ -145,6 +145,17 @@ most every other cycle and an APB access waits one cycle at most. Every
 finished tap is written into the free bank of every generator of every
 iteration in the same cycle.
 
+The write leaves kcf_synth from one register, and every generator registers
+its own copy of it before its memories, so a tap reaches the pulse memories
+one cycle after it leaves kcf_synth. The source register drives one flop per
+generator (24 in the large build and 12 in the small), and each copy drives
+the four memories of its generator. The copies hold equal values and carry a
+keep attribute, because synthesis would otherwise merge them into one flop
+that drives every pulse memory of the block. The last write of a pass reaches
+the memories in the cycle in which the pulse becomes complete, and a window
+that takes the pulse reads the bank only after its first peak has passed
+detection, allocation and correction.
+
 The window control compares the build state with the window start, takes a
 complete pulse, applies a commit, or abandons a late build and flags the
 overrun. kcf_regs publishes the statistics of a window when its last beat has

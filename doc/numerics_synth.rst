@@ -125,6 +125,10 @@ Last pulse memory write                           p + 510 N + 8
 STATUS.PULSE_READY set and STATUS.BUILDING clear  p + 510 N + 9
 ================================================  =============
 
+The last write leaves kcf_synth in the cycle given in the table. Every
+generator registers the write once more, so it is stored in the pulse memories
+at the end of the next cycle, in which STATUS.PULSE_READY is set.
+
 STATUS.BUILDING is set in the first cycle in which a window start sees the
 commit, so a window start that sees a pending commit before its pulse is
 complete sets FLAGS.OVERRUN, unless the committed table has no enabled carrier.

@@ -29,22 +29,6 @@ module kcf_cpg #(
   localparam int unsigned SUM_LAT = CPG_LAT - GEN_LAT;
 
   // ---------------------------------------------------------------------------
-  // Pulse memory write register
-  // ---------------------------------------------------------------------------
-
-  // Registered once here to break the broadcast to every pulse memory. The
-  // one-cycle delay is safe because the written bank is held by no reservation.
-  kcf_pulse_wr_t write_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_q <= '0;
-    end else begin
-      write_q <= pulse_wr;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Generators
   // ---------------------------------------------------------------------------
 
@@ -52,8 +36,38 @@ module kcf_cpg #(
   logic [LANES-1:0][GENS-1:0][GEN_SUM_W-1:0] term_q;
 
   for (genvar gen = 0; gen < GENS; gen++) begin : g_gen
-    logic signed [LANES-1:0][GEN_SUM_W-1:0] g_i;
-    logic signed [LANES-1:0][GEN_SUM_W-1:0] g_q;
+    logic signed   [LANES-1:0][GEN_SUM_W-1:0] g_i;
+    logic signed   [LANES-1:0][GEN_SUM_W-1:0] g_q;
+    logic                                     write_valid_q;
+    /* verilator lint_off UNUSEDSIGNAL */  // the valid bit comes from its own flop
+    kcf_pulse_wr_t                            write_fields_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    kcf_pulse_wr_t                            write;
+
+    // Every generator registers its own copy of the write, so that one flop
+    // drives only the four memories behind it. The copies hold equal values,
+    // and the keep attribute stops synthesis from merging them back into one
+    // flop that drives every pulse memory of the block.
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_valid_q <= 1'b0;
+      end else begin
+        write_valid_q <= pulse_wr.valid;
+      end
+    end
+
+    // The fields count only with a valid write, so they take no reset and no
+    // enable. An enable would load the valid net with every field flop.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      write_fields_q <= pulse_wr;
+    end
+
+    always_comb begin
+      write       = write_fields_q;
+      write.valid = write_valid_q;
+    end
 
     kcf_cpg_gen #(
         .CFG  (CFG),
@@ -63,7 +77,7 @@ module kcf_cpg #(
         .rst_n   (rst_n),
         .en      (en),
         .start   (start),
-        .pulse_wr(write_q),
+        .pulse_wr(write),
         .g_i     (g_i),
         .g_q     (g_q),
         .busy    (gen_busy[gen])
