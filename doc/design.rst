@@ -161,6 +161,17 @@ complete pulse, applies a commit, or abandons a late build and flags the
 overrun. kcf_regs publishes the statistics of a window when its last beat has
 passed the residual test, using the parity carried by every event.
 
+Wide sums
+=========
+
+Every counter and accumulator wider than 24 bits is kept in two halves, each
+with its own adder. These are the window counts, totals and window count of
+kcf_stats, and the oscillator phases and tap sums of kcf_synth_dp. The carry
+out of the low half is held in a flop and enters the high half at the next
+add, and a reader of the value adds it to the high half. No adder is then
+wider than 24 bits, and the halves meet the clock with ripple-carry adders as
+well. The split changes no value that leaves the unit, and no register timing.
+
 **********
 Memories
 **********

@@ -28,23 +28,76 @@ module kcf_stats #(
   import kcf_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // Constants
+  // Constants and types
   // ---------------------------------------------------------------------------
 
   localparam int unsigned ITERATIONS = CFG.iterations;
+  localparam int unsigned HALF_W = COUNT_W / 2;
+  localparam int unsigned HIGH_SUM_W = HALF_W + 2;
+
+  if (COUNT_W % 2 != 0) begin : g_width_check
+    $error("counts split into two equal halves");
+  end
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  function automatic count_t saturating_add(count_t base, count_t step);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, base} + {1'b0, step};
-    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  // A count is kept in two halves, each with its own adder. The carry out of
+  // the low half waits in its own bit and enters the high half at the next
+  // add, so no adder spans the full count. The value is
+  // (high + carry) * 2^HALF_W + low, and high + carry never overflows.
+  typedef struct packed {
+    logic [HALF_W-1:0] high;
+    logic              carry;
+    logic [HALF_W-1:0] low;
+  } split_t;
+
+  localparam split_t SPLIT_FULL = '{high: '1, carry: 1'b0, low: '1};
+  localparam logic [HIGH_SUM_W-1:0] HIGH_MAX = HIGH_SUM_W'({HALF_W{1'b1}});
+
+  function automatic count_t split_value(split_t count);
+    return {count.high + HALF_W'(count.carry), count.low};
+  endfunction
+
+  function automatic split_t split_of(logic [1:0] step);
+    return '{high: '0, carry: 1'b0, low: HALF_W'(step)};
+  endfunction
+
+  // Saturates at 2^COUNT_W - 1
+  function automatic split_t split_add(split_t base, split_t step);
+    logic   [      HALF_W:0] low_sum;
+    logic   [HIGH_SUM_W-1:0] high_sum;
+    split_t                  sum;
+
+    low_sum = {1'b0, base.low} + {1'b0, step.low};
+    high_sum = HIGH_SUM_W'(base.high) + HIGH_SUM_W'(step.high)
+             + HIGH_SUM_W'(base.carry) + HIGH_SUM_W'(step.carry);
+
+    if (high_sum > HIGH_MAX || (high_sum == HIGH_MAX && low_sum[HALF_W])) begin
+      sum = SPLIT_FULL;
+    end else begin
+      sum.high  = high_sum[HALF_W-1:0];
+      sum.carry = low_sum[HALF_W];
+      sum.low   = low_sum[HALF_W-1:0];
+    end
+    return sum;
+  endfunction
+
+  // Wraps at 2^COUNT_W
+  function automatic split_t split_increment(split_t count);
+    logic   [HALF_W:0] low_sum;
+    split_t            sum;
+
+    low_sum   = {1'b0, count.low} + (HALF_W + 1)'(1);
+    sum.high  = count.high + HALF_W'(count.carry);
+    sum.carry = low_sum[HALF_W];
+    sum.low   = low_sum[HALF_W-1:0];
+    return sum;
   endfunction
 
   typedef struct packed {
-    count_t accepted;
-    count_t merged;
-    count_t dropped;
+    split_t accepted;
+    split_t merged;
+    split_t dropped;
   } peak_count_t;
 
   // Adds the events of one beat when they belong to the window of this parity
@@ -52,9 +105,9 @@ module kcf_stats #(
     peak_count_t sum;
     logic        take;
     take         = evt.win == parity;
-    sum.accepted = saturating_add(count.accepted, count_t'(take && evt.accepted));
-    sum.merged   = saturating_add(count.merged, take ? count_t'(evt.merged) : '0);
-    sum.dropped  = saturating_add(count.dropped, count_t'(take && evt.dropped));
+    sum.accepted = split_add(count.accepted, split_of({1'b0, take && evt.accepted}));
+    sum.merged   = split_add(count.merged, split_of(take ? evt.merged : 2'd0));
+    sum.dropped  = split_add(count.dropped, split_of({1'b0, take && evt.dropped}));
     return sum;
   endfunction
 
@@ -76,7 +129,7 @@ module kcf_stats #(
   assign publish = en && (out_win != win_q);
 
   // ---------------------------------------------------------------------------
-  // Accumulators
+  // Window counts
   // ---------------------------------------------------------------------------
 
   // The current window is the one leaving the last iteration. Peak events of
@@ -86,10 +139,10 @@ module kcf_stats #(
   peak_count_t [ITERATIONS-1:0] next_count;
   peak_count_t [ITERATIONS-1:0] current_sum;
   peak_count_t [ITERATIONS-1:0] next_sum;
-  count_t                       residual_current;
-  count_t                       residual_next;
-  count_t                       residual_current_sum;
-  count_t                       residual_next_sum;
+  split_t                       residual_current;
+  split_t                       residual_next;
+  split_t                       residual_current_sum;
+  split_t                       residual_next_sum;
 
   always_comb begin
     for (int i = 0; i < ITERATIONS; i++) begin
@@ -98,9 +151,9 @@ module kcf_stats #(
     end
 
     residual_current_sum =
-        saturating_add(residual_current, (over_evt.win == win_q) ? count_t'(over_evt.overs) : '0);
+        split_add(residual_current, split_of((over_evt.win == win_q) ? over_evt.overs : 2'd0));
     residual_next_sum =
-        saturating_add(residual_next, (over_evt.win != win_q) ? count_t'(over_evt.overs) : '0);
+        split_add(residual_next, split_of((over_evt.win != win_q) ? over_evt.overs : 2'd0));
   end
 
   // Events of the current window have all arrived before its publication,
@@ -136,37 +189,51 @@ module kcf_stats #(
       residual_last <= '0;
     end else if (publish) begin
       for (int i = 0; i < ITERATIONS; i++) begin
-        accepted_last[i] <= current_count[i].accepted;
-        merged_last[i]   <= current_count[i].merged;
-        dropped_last[i]  <= current_count[i].dropped;
+        accepted_last[i] <= split_value(current_count[i].accepted);
+        merged_last[i]   <= split_value(current_count[i].merged);
+        dropped_last[i]  <= split_value(current_count[i].dropped);
       end
-      residual_last <= residual_current;
+      residual_last <= split_value(residual_current);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Totals
+  // ---------------------------------------------------------------------------
+
+  peak_count_t [ITERATIONS-1:0] total_q;
+  split_t                       residual_total_q;
+  split_t                       window_count_q;
 
   // A clear in the cycle of a publication wins over the totals
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accepted_total <= '0;
-      merged_total   <= '0;
-      dropped_total  <= '0;
-      residual_total <= '0;
-      window_count   <= '0;
+      total_q          <= '0;
+      residual_total_q <= '0;
+      window_count_q   <= '0;
     end else if (clear) begin
-      accepted_total <= '0;
-      merged_total   <= '0;
-      dropped_total  <= '0;
-      residual_total <= '0;
-      window_count   <= '0;
+      total_q          <= '0;
+      residual_total_q <= '0;
+      window_count_q   <= '0;
     end else if (publish) begin
       for (int i = 0; i < ITERATIONS; i++) begin
-        accepted_total[i] <= saturating_add(accepted_total[i], current_count[i].accepted);
-        merged_total[i]   <= saturating_add(merged_total[i], current_count[i].merged);
-        dropped_total[i]  <= saturating_add(dropped_total[i], current_count[i].dropped);
+        total_q[i].accepted <= split_add(total_q[i].accepted, current_count[i].accepted);
+        total_q[i].merged   <= split_add(total_q[i].merged, current_count[i].merged);
+        total_q[i].dropped  <= split_add(total_q[i].dropped, current_count[i].dropped);
       end
-      residual_total <= saturating_add(residual_total, residual_current);
-      window_count   <= window_count + COUNT_W'(1);
+      residual_total_q <= split_add(residual_total_q, residual_current);
+      window_count_q   <= split_increment(window_count_q);
     end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ITERATIONS; i++) begin
+      accepted_total[i] = split_value(total_q[i].accepted);
+      merged_total[i]   = split_value(total_q[i].merged);
+      dropped_total[i]  = split_value(total_q[i].dropped);
+    end
+    residual_total = split_value(residual_total_q);
+    window_count   = split_value(window_count_q);
   end
 
   // ---------------------------------------------------------------------------

@@ -44,12 +44,35 @@ module kcf_synth_dp #(
   localparam int unsigned TERM_W = 35;
   localparam int unsigned ACC_W = TERM_W + $clog2(CARRIERS);
   localparam int unsigned ROUND_W = ACC_W - 18;
+  localparam int unsigned PHASE_LOW_W = PHASE_W - INDEX_W;
+  localparam int unsigned ACC_LOW_W = 19;  // split at the rounding point
+  localparam int unsigned ACC_HIGH_W = ACC_W - ACC_LOW_W;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned CLOSE_WORD = PROTO_WORDS - 1;
 
   // Every phase starts half an index step ahead, so truncation rounds the index
-  localparam logic [PHASE_W-1:0] PHASE_START = PHASE_W'(1) << 20;
+  localparam logic [PHASE_LOW_W-1:0] PHASE_START = PHASE_LOW_W'(1) << 20;
   localparam logic signed [P_W-1:0] P_CENTER = P_W'(32768);
+
+  if (PHASE_LOW_W > 24 || ACC_LOW_W + 1 > 24 || ACC_HIGH_W > 24) begin : g_split_check
+    $error("a split accumulator half is wider than 24 bits");
+  end
+
+  // The phase and tap accumulators are kept in two halves, each with its own
+  // adder. The carry out of the low half waits in its own bit and enters the
+  // high half at the next add, so no adder spans the full width. The value is
+  // (high + carry) * 2^low_width + low.
+  typedef struct packed {
+    logic [INDEX_W-1:0]     high;
+    logic                   carry;
+    logic [PHASE_LOW_W-1:0] low;
+  } phase_t;
+
+  typedef struct packed {
+    logic signed [ACC_HIGH_W-1:0] high;
+    logic                         carry;
+    logic [ACC_LOW_W-1:0]         low;
+  } acc_t;
 
   typedef struct packed {
     logic                    valid;
@@ -125,17 +148,31 @@ module kcf_synth_dp #(
   // Oscillator phases
   // ---------------------------------------------------------------------------
 
-  logic [CARRIERS-1:0][PHASE_W-1:0] phase_q;
-  logic                             phase_step;
+  phase_t [CARRIERS-1:0]                phase_q;
+  phase_t [CARRIERS-1:0]                phase_sum;
+  logic   [CARRIERS-1:0][PHASE_LOW_W:0] phase_low_sum;
+  logic   [CARRIERS-1:0][  INDEX_W-1:0] offset_high;
+  logic                                 phase_step;
 
   assign phase_step = seq_valid && !seq_step[0];
+
+  // The offset is sign-extended by one bit to the phase width
+  always_comb begin
+    for (int k = 0; k < CARRIERS; k++) begin
+      offset_high[k]     = {offset[k][OFFSET_W-1], offset[k][OFFSET_W-1:PHASE_LOW_W]};
+      phase_low_sum[k]   = {1'b0, phase_q[k].low} + {1'b0, offset[k][PHASE_LOW_W-1:0]};
+      phase_sum[k].high  = phase_q[k].high + offset_high[k] + INDEX_W'(phase_q[k].carry);
+      phase_sum[k].carry = phase_low_sum[k][PHASE_LOW_W];
+      phase_sum[k].low   = phase_low_sum[k][PHASE_LOW_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < CARRIERS; k++) begin
       if (pass_init) begin
-        phase_q[k] <= PHASE_START;
+        phase_q[k] <= '{high: '0, carry: 1'b0, low: PHASE_START};
       end else if (phase_step && seq_carrier == CAR_W'(k)) begin
-        phase_q[k] <= phase_q[k] + {offset[k][OFFSET_W-1], offset[k]};
+        phase_q[k] <= phase_sum[k];
       end
     end
   end
@@ -189,12 +226,16 @@ module kcf_synth_dp #(
 
   // The prototype port may serve a register access right after the fetch, so
   // the word is captured in the cycle it appears.
+  logic [INDEX_W-1:0] s1_high;
+  logic               s1_carry;
   logic [INDEX_W-1:0] index;
   logic [   FOLD_W:0] sin_fold_q;
   logic [   FOLD_W:0] cos_fold_q;
   logic [       31:0] word_q;
 
-  assign index = s1_q.center ? '0 : phase_q[s1_q.carrier][PHASE_W-1-:INDEX_W];
+  assign s1_high  = phase_q[s1_q.carrier].high;
+  assign s1_carry = phase_q[s1_q.carrier].carry;
+  assign index    = s1_q.center ? '0 : s1_high + INDEX_W'(s1_carry);
 
   always_ff @(posedge clk) begin
     sin_fold_q <= fold(index);
@@ -256,13 +297,24 @@ module kcf_synth_dp #(
   // Stage 6: exact sums over carriers
   // ---------------------------------------------------------------------------
 
-  logic signed [ACC_W-1:0] acc_i_q[SLOTS];
-  logic signed [ACC_W-1:0] acc_q_q[SLOTS];
+  function automatic acc_t acc_add(acc_t base, logic signed [TERM_W-1:0] term);
+    logic [ACC_LOW_W:0] low_sum;
+    acc_t               sum;
+
+    low_sum   = {1'b0, base.low} + {1'b0, term[ACC_LOW_W-1:0]};
+    sum.high  = base.high + ACC_HIGH_W'(term >>> ACC_LOW_W) + ACC_HIGH_W'(base.carry);
+    sum.carry = low_sum[ACC_LOW_W];
+    sum.low   = low_sum[ACC_LOW_W-1:0];
+    return sum;
+  endfunction
+
+  acc_t acc_i_q[SLOTS];
+  acc_t acc_q_q[SLOTS];
 
   always_ff @(posedge clk) begin
     if (s6_q.valid) begin
-      acc_i_q[s6_q.slot] <= (s6_q.first ? '0 : acc_i_q[s6_q.slot]) + ACC_W'(re_q);
-      acc_q_q[s6_q.slot] <= (s6_q.first ? '0 : acc_q_q[s6_q.slot]) + ACC_W'(im_q);
+      acc_i_q[s6_q.slot] <= acc_add(s6_q.first ? '0 : acc_i_q[s6_q.slot], re_q);
+      acc_q_q[s6_q.slot] <= acc_add(s6_q.first ? '0 : acc_q_q[s6_q.slot], im_q);
     end
   end
 
@@ -270,8 +322,11 @@ module kcf_synth_dp #(
   // Stages 7 and 8: rounding, saturation and write
   // ---------------------------------------------------------------------------
 
-  function automatic logic signed [ROUND_W-1:0] round_tap(logic signed [ACC_W-1:0] sum);
-    return ROUND_W'(sum >>> 19) + ROUND_W'(sum[18]);
+  // The high half with its carry is the sum shifted right by the low width
+  function automatic logic signed [ROUND_W-1:0] round_tap(acc_t sum);
+    logic signed [ACC_HIGH_W-1:0] high;
+    high = sum.high + ACC_HIGH_W'(sum.carry);
+    return ROUND_W'(high) + ROUND_W'(sum.low[ACC_LOW_W-1]);
   endfunction
 
   function automatic logic signed [COEF_W-1:0] sat16(logic signed [ROUND_W-1:0] value);
