@@ -77,6 +77,22 @@ kcf_rst_sync        Reset synchronizer
 kcf_axis_slice      Two-entry stream register slice
 ==================  ===========================================================
 
+The transfer structs that pass between units are type parameters of the units
+that send and receive them, with the package types as defaults. They are
+listed in the table below. The module that connects two units passes the same
+type to both ends.
+
+===============  ======================  ======================================
+Parameter        Default                 Path
+===============  ======================  ======================================
+``peak_t``       ``kcf_peak_t``          kcf_detect to kcf_alloc
+``req_t``        ``kcf_excess_req_t``    kcf_alloc to kcf_excess
+``start_t``      ``kcf_start_t``         kcf_excess to kcf_cpg and kcf_cpg_gen
+``pulse_wr_t``   ``kcf_pulse_wr_t``      kcf_synth_dp to every kcf_cpg_gen
+``proto_req_t``  ``kcf_proto_req_t``     kcf_regs to kcf_synth
+``proto_rsp_t``  ``kcf_proto_rsp_t``     kcf_synth to kcf_regs
+===============  ======================  ======================================
+
 ****************
 Sample pipeline
 ****************

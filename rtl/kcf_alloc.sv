@@ -4,17 +4,19 @@
 // =============================================================================
 
 module kcf_alloc #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG    = kcf_pkg::KCF_CFG,
+    parameter type               peak_t = kcf_pkg::kcf_peak_t,
+    parameter type               req_t  = kcf_pkg::kcf_excess_req_t
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     en,
-    input  kcf_pkg::kcf_peak_t       [CFG.lanes-1:0] peak,
-    input  logic                                     peak_win,
-    input  kcf_pkg::kcf_winctx_t     [          1:0] ctx,
-    output kcf_pkg::kcf_excess_req_t                 req,
-    output kcf_pkg::kcf_peak_evt_t                   evt,
-    output logic                     [          1:0] bank_busy
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   en,
+    input  peak_t                  [CFG.lanes-1:0] peak,
+    input  logic                                   peak_win,
+    input  kcf_pkg::kcf_winctx_t   [          1:0] ctx,
+    output req_t                                   req,
+    output kcf_pkg::kcf_peak_evt_t                 evt,
+    output logic                   [          1:0] bank_busy
 );
 
   import kcf_pkg::*;

@@ -4,16 +4,18 @@
 // =============================================================================
 
 module kcf_cpg #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG        = kcf_pkg::KCF_CFG,
+    parameter type               start_t    = kcf_pkg::kcf_start_t,
+    parameter type               pulse_wr_t = kcf_pkg::kcf_pulse_wr_t
 ) (
-    input  logic                                                             clk,
-    input  logic                                                             rst_n,
-    input  logic                                                             en,
-    input  kcf_pkg::kcf_start_t                                              start,
-    input  kcf_pkg::kcf_pulse_wr_t                                           pulse_wr,
-    output logic signed            [     CFG.lanes-1:0][kcf_pkg::PSUM_W-1:0] psum_i,
-    output logic signed            [     CFG.lanes-1:0][kcf_pkg::PSUM_W-1:0] psum_q,
-    output logic                   [CFG.generators-1:0]                      gen_busy
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  en,
+    input  start_t                                                start,
+    input  pulse_wr_t                                             pulse_wr,
+    output logic signed [     CFG.lanes-1:0][kcf_pkg::PSUM_W-1:0] psum_i,
+    output logic signed [     CFG.lanes-1:0][kcf_pkg::PSUM_W-1:0] psum_q,
+    output logic        [CFG.generators-1:0]                      gen_busy
 );
 
   import kcf_pkg::*;
@@ -36,13 +38,13 @@ module kcf_cpg #(
   logic [LANES-1:0][GENS-1:0][GEN_SUM_W-1:0] term_q;
 
   for (genvar gen = 0; gen < GENS; gen++) begin : g_gen
-    logic signed   [LANES-1:0][GEN_SUM_W-1:0] g_i;
-    logic signed   [LANES-1:0][GEN_SUM_W-1:0] g_q;
-    logic                                     write_valid_q;
+    logic signed [LANES-1:0][GEN_SUM_W-1:0] g_i;
+    logic signed [LANES-1:0][GEN_SUM_W-1:0] g_q;
+    logic                                   write_valid_q;
     /* verilator lint_off UNUSEDSIGNAL */  // the valid bit comes from its own flop
-    kcf_pulse_wr_t                            write_fields_q;
+    pulse_wr_t                              write_fields_q;
     /* verilator lint_on UNUSEDSIGNAL */
-    kcf_pulse_wr_t                            write;
+    pulse_wr_t                              write;
 
     // Every generator registers its own copy of the write, so that one flop
     // drives only the four memories behind it. The copies hold equal values,
@@ -70,8 +72,10 @@ module kcf_cpg #(
     end
 
     kcf_cpg_gen #(
-        .CFG  (CFG),
-        .INDEX(gen)
+        .CFG       (CFG),
+        .INDEX     (gen),
+        .start_t   (start_t),
+        .pulse_wr_t(pulse_wr_t)
     ) u_gen (
         .clk     (clk),
         .rst_n   (rst_n),

@@ -4,19 +4,21 @@
 // =============================================================================
 
 module kcf_cpg_gen #(
-    parameter kcf_pkg::kcf_cfg_t CFG   = kcf_pkg::KCF_CFG,
-    parameter int unsigned       INDEX = 0
+    parameter kcf_pkg::kcf_cfg_t CFG        = kcf_pkg::KCF_CFG,
+    parameter int unsigned       INDEX      = 0,
+    parameter type               start_t    = kcf_pkg::kcf_start_t,
+    parameter type               pulse_wr_t = kcf_pkg::kcf_pulse_wr_t
 ) (
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic                                                           en,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                en,
     /* verilator lint_off UNUSEDSIGNAL */  // the window tag of a start is not needed here
-    input  kcf_pkg::kcf_start_t                                            start,
+    input  start_t                                              start,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  kcf_pkg::kcf_pulse_wr_t                                         pulse_wr,
-    output logic signed            [CFG.lanes-1:0][kcf_pkg::GEN_SUM_W-1:0] g_i,
-    output logic signed            [CFG.lanes-1:0][kcf_pkg::GEN_SUM_W-1:0] g_q,
-    output logic                                                           busy
+    input  pulse_wr_t                                           pulse_wr,
+    output logic signed [CFG.lanes-1:0][kcf_pkg::GEN_SUM_W-1:0] g_i,
+    output logic signed [CFG.lanes-1:0][kcf_pkg::GEN_SUM_W-1:0] g_q,
+    output logic                                                busy
 );
 
   import kcf_pkg::*;

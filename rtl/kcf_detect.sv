@@ -4,7 +4,8 @@
 // =============================================================================
 
 module kcf_detect #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG    = kcf_pkg::KCF_CFG,
+    parameter type               peak_t = kcf_pkg::kcf_peak_t
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
@@ -12,7 +13,7 @@ module kcf_detect #(
     input  logic                 [CFG.lanes-1:0][kcf_pkg::LANE_W-1:0] in_iq,
     input  logic                                                      in_win,
     input  kcf_pkg::kcf_winctx_t [          1:0]                      ctx,
-    output kcf_pkg::kcf_peak_t   [CFG.lanes-1:0]                      peak,
+    output peak_t                [CFG.lanes-1:0]                      peak,
     output logic                                                      peak_win
 );
 

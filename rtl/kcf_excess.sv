@@ -4,14 +4,16 @@
 // =============================================================================
 
 module kcf_excess #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG     = kcf_pkg::KCF_CFG,
+    parameter type               req_t   = kcf_pkg::kcf_excess_req_t,
+    parameter type               start_t = kcf_pkg::kcf_start_t
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     en,
-    input  kcf_pkg::kcf_excess_req_t req,
-    output kcf_pkg::kcf_start_t      start,
-    output kcf_pkg::kcf_csq_t        csq
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              en,
+    input  req_t              req,
+    output start_t            start,
+    output kcf_pkg::kcf_csq_t csq
 );
 
   import kcf_pkg::*;

@@ -4,8 +4,12 @@
 // =============================================================================
 
 module kcf_iteration #(
-    parameter kcf_pkg::kcf_cfg_t CFG     = kcf_pkg::KCF_CFG,
-    parameter bit                IS_LAST = 1'b0
+    parameter kcf_pkg::kcf_cfg_t CFG        = kcf_pkg::KCF_CFG,
+    parameter bit                IS_LAST    = 1'b0,
+    parameter type               peak_t     = kcf_pkg::kcf_peak_t,
+    parameter type               req_t      = kcf_pkg::kcf_excess_req_t,
+    parameter type               start_t    = kcf_pkg::kcf_start_t,
+    parameter type               pulse_wr_t = kcf_pkg::kcf_pulse_wr_t
 ) (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
@@ -17,7 +21,7 @@ module kcf_iteration #(
     output logic                                                        out_marker,
     output logic                                                        out_win,
     input  kcf_pkg::kcf_winctx_t   [          1:0]                      ctx,
-    input  kcf_pkg::kcf_pulse_wr_t                                      pulse_wr,
+    input  pulse_wr_t                                                   pulse_wr,
     output logic                   [          1:0]                      bank_busy,
     output kcf_pkg::kcf_csq_t                                           csq,
     output kcf_pkg::kcf_peak_evt_t                                      peak_evt,
@@ -30,16 +34,17 @@ module kcf_iteration #(
   // Peak path
   // ---------------------------------------------------------------------------
 
-  kcf_peak_t       [     CFG.lanes-1:0]             peak;
-  logic                                             peak_win;
-  kcf_excess_req_t                                  req;
-  kcf_start_t                                       start;
-  logic signed     [     CFG.lanes-1:0][PSUM_W-1:0] psum_i;
-  logic signed     [     CFG.lanes-1:0][PSUM_W-1:0] psum_q;
-  logic            [CFG.generators-1:0]             gen_busy;
+  peak_t       [     CFG.lanes-1:0]             peak;
+  logic                                         peak_win;
+  req_t                                         req;
+  start_t                                       start;
+  logic signed [     CFG.lanes-1:0][PSUM_W-1:0] psum_i;
+  logic signed [     CFG.lanes-1:0][PSUM_W-1:0] psum_q;
+  logic        [CFG.generators-1:0]             gen_busy;
 
   kcf_detect #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .peak_t(peak_t)
   ) u_detect (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -52,7 +57,9 @@ module kcf_iteration #(
   );
 
   kcf_alloc #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .peak_t(peak_t),
+      .req_t (req_t)
   ) u_alloc (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -66,7 +73,9 @@ module kcf_iteration #(
   );
 
   kcf_excess #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .req_t  (req_t),
+      .start_t(start_t)
   ) u_excess (
       .clk  (clk),
       .rst_n(rst_n),
@@ -77,7 +86,9 @@ module kcf_iteration #(
   );
 
   kcf_cpg #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .start_t   (start_t),
+      .pulse_wr_t(pulse_wr_t)
   ) u_cpg (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -4,7 +4,10 @@
 // =============================================================================
 
 module kcf_synth #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG         = kcf_pkg::KCF_CFG,
+    parameter type               proto_req_t = kcf_pkg::kcf_proto_req_t,
+    parameter type               proto_rsp_t = kcf_pkg::kcf_proto_rsp_t,
+    parameter type               pulse_wr_t  = kcf_pkg::kcf_pulse_wr_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,10 +25,10 @@ module kcf_synth #(
     input logic window_take,
     input logic active_bank,
     input logic bank_free,
-    input kcf_pkg::kcf_proto_req_t proto_req,
-    output kcf_pkg::kcf_proto_rsp_t proto_rsp,
+    input proto_req_t proto_req,
+    output proto_rsp_t proto_rsp,
     output logic [CFG.slots-1:0] slots_in_use,
-    output kcf_pkg::kcf_pulse_wr_t pulse_wr,
+    output pulse_wr_t pulse_wr,
     output logic building,
     output logic pulse_ready,
     output logic [kcf_pkg::COEF_W-1:0] center_i,
@@ -275,7 +278,8 @@ module kcf_synth #(
   logic [COEF_W-1:0] dp_center_q;
 
   kcf_synth_dp #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .pulse_wr_t(pulse_wr_t)
   ) u_dp (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -4,26 +4,27 @@
 // =============================================================================
 
 module kcf_synth_dp #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG        = kcf_pkg::KCF_CFG,
+    parameter type               pulse_wr_t = kcf_pkg::kcf_pulse_wr_t
 ) (
-    input  logic                                                                     clk,
-    input  logic                                                                     rst_n,
-    input  logic                                                                     flush,
-    input  logic                                                                     pass_init,
-    input  logic                                                                     pass_bank,
-    input  logic                                                                     seq_valid,
-    input  logic                   [$clog2(CFG.carriers)-1:0]                        seq_carrier,
-    input  logic                   [                     6:0]                        seq_word,
-    input  logic                   [                     1:0]                        seq_step,
-    input  logic                                                                     seq_first,
-    input  logic                                                                     seq_last,
-    input  logic                   [        CFG.carriers-1:0][kcf_pkg::OFFSET_W-1:0] offset,
-    input  logic                   [        CFG.carriers-1:0][kcf_pkg::WEIGHT_W-1:0] weight,
-    input  logic                   [                    31:0]                        proto_rdata,
-    output kcf_pkg::kcf_pulse_wr_t                                                   pulse_wr,
-    output logic                   [     kcf_pkg::COEF_W-1:0]                        center_i,
-    output logic                   [     kcf_pkg::COEF_W-1:0]                        center_q,
-    output logic                                                                     busy
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        flush,
+    input  logic                                                        pass_init,
+    input  logic                                                        pass_bank,
+    input  logic                                                        seq_valid,
+    input  logic      [$clog2(CFG.carriers)-1:0]                        seq_carrier,
+    input  logic      [                     6:0]                        seq_word,
+    input  logic      [                     1:0]                        seq_step,
+    input  logic                                                        seq_first,
+    input  logic                                                        seq_last,
+    input  logic      [        CFG.carriers-1:0][kcf_pkg::OFFSET_W-1:0] offset,
+    input  logic      [        CFG.carriers-1:0][kcf_pkg::WEIGHT_W-1:0] weight,
+    input  logic      [                    31:0]                        proto_rdata,
+    output pulse_wr_t                                                   pulse_wr,
+    output logic      [     kcf_pkg::COEF_W-1:0]                        center_i,
+    output logic      [     kcf_pkg::COEF_W-1:0]                        center_q,
+    output logic                                                        busy
 );
 
   import kcf_pkg::*;

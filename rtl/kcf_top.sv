@@ -148,7 +148,10 @@ module kcf_top #(
   assign pwr.power   = s_pwr_tdata;
 
   kcf_ctrl #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .proto_req_t(kcf_proto_req_t),
+      .proto_rsp_t(kcf_proto_rsp_t),
+      .pulse_wr_t (kcf_pulse_wr_t)
   ) u_ctrl (
       .clk               (clk),
       .rst_n             (rst_n_sync),
@@ -208,8 +211,9 @@ module kcf_top #(
 
   for (genvar iter = 0; iter < ITERS; iter++) begin : g_iter
     kcf_iteration #(
-        .CFG    (CFG),
-        .IS_LAST(iter == ITERS - 1)
+        .CFG       (CFG),
+        .IS_LAST   (iter == ITERS - 1),
+        .pulse_wr_t(kcf_pulse_wr_t)
     ) u_iteration (
         .clk       (clk),
         .rst_n     (rst_n_sync),
@@ -238,7 +242,9 @@ module kcf_top #(
   // The residual test trails the last iteration output by a few beats, so the
   // statistics follow the parity that comes with the residual events.
   kcf_regs #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .proto_req_t(kcf_proto_req_t),
+      .proto_rsp_t(kcf_proto_rsp_t)
   ) u_regs (
       .clk               (clk),
       .rst_n             (rst_n_sync),
