@@ -49,9 +49,6 @@ module kcf_fair #(
   localparam int unsigned SLOT_BITS = $clog2(CFG.slots);
   localparam int unsigned S_W = 48;
   localparam int unsigned LEN_W = 24;
-  localparam int unsigned PAIRS = (ITERS + 1) / 2;
-  localparam int unsigned PAIR_W = CSQ_W + 1;
-  localparam int unsigned TOTAL_W = CSQ_W + 2;
 
   localparam int unsigned ITER_LAT = iteration_lat(CFG);
   localparam int unsigned START_LAT = detect_lat(CFG) + ALLOC_LAT + EXCESS_LAT;
@@ -65,9 +62,6 @@ module kcf_fair #(
   localparam int unsigned DEADLINE = 1024;
   localparam int unsigned SINCE_W = $clog2(DEADLINE + 2);
 
-  if (PAIRS > 2) begin : g_pairs_check
-    $error("kcf_fair: the correction sum adds at most two pair sums");
-  end
   if (S_DELAY >= WINDOW_MIN) begin : g_delay_check
     $error("kcf_fair: a window must be complete before the next one starts");
   end
@@ -76,69 +70,41 @@ module kcf_fair #(
   // Correction sums per window parity
   // ---------------------------------------------------------------------------
 
-  logic [ITERS-1:0][  CSQ_W-1:0]             csq_value_q;
-  logic [ITERS-1:0]                          csq_win_q;
-  logic [      1:0][  PAIRS-1:0][PAIR_W-1:0] pair_q;
-  logic [      1:0][TOTAL_W-1:0]             total_q;
-  logic [      1:0][    S_W-1:0]             sum_q;
-  logic                                      capture;
-  logic                                      ended_q;
+  logic [1:0][ITERS-1:0][CSQ_W-1:0] term_q;
+  logic [1:0][  S_W-1:0]            sum;
+  logic [1:0]                       settled;
+  logic                             capture;
+  logic                             ended_q;
 
-  function automatic logic [PAIR_W-1:0] term(
-      int index, logic parity, logic [ITERS-1:0][CSQ_W-1:0] value, logic [ITERS-1:0] win);
-    if (index < ITERS && win[index] == parity) begin
-      return PAIR_W'(value[index]);
-    end
-    return '0;
-  endfunction
-
-  // The stages behind the first run on every cycle and carry zero when the
-  // pipeline holds, so a sum is complete a fixed number of cycles after its
-  // last enable.
+  // Each parity takes only the starts of its own windows. The terms are
+  // registered on every cycle and are zero while the pipeline holds, so a sum
+  // is complete a fixed number of cycles after its last enable.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csq_value_q <= '0;
-      csq_win_q   <= '0;
-      pair_q      <= '0;
-      total_q     <= '0;
+      term_q <= '0;
     end else begin
-      for (int i = 0; i < ITERS; i++) begin
-        csq_value_q[i] <= (en && csq[i].valid) ? csq[i].csq : '0;
-        csq_win_q[i]   <= csq[i].win;
-      end
       for (int p = 0; p < 2; p++) begin
-        for (int j = 0; j < PAIRS; j++) begin
-          pair_q[p][j] <= term(2 * j, 1'(p), csq_value_q, csq_win_q) +
-              term(2 * j + 1, 1'(p), csq_value_q, csq_win_q);
+        for (int i = 0; i < ITERS; i++) begin
+          term_q[p][i] <= (en && csq[i].valid && csq[i].win == 1'(p)) ? csq[i].csq : '0;
         end
-        total_q[p] <= (PAIRS == 2) ? TOTAL_W'(pair_q[p][0]) + TOTAL_W'(pair_q[p][PAIRS-1])
-                                   : TOTAL_W'(pair_q[p][0]);
       end
     end
   end
 
-  logic [1:0][S_W:0] sum_next;
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      sum_next[p] = (S_W + 1)'(sum_q[p]) + (S_W + 1)'(total_q[p]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_q <= '0;
-    end else begin
-      for (int p = 0; p < 2; p++) begin
-        if (capture && ended_q == 1'(p)) begin
-          sum_q[p] <= S_W'(total_q[p]);
-        end else if (sum_next[p][S_W]) begin
-          sum_q[p] <= '1;
-        end else begin
-          sum_q[p] <= S_W'(sum_next[p]);
-        end
-      end
-    end
+  for (genvar p = 0; p < 2; p++) begin : g_sum
+    kcf_fair_acc #(
+        .CFG   (CFG),
+        .WIDTH (S_W),
+        .TERMS (ITERS),
+        .TERM_W(CSQ_W)
+    ) u_acc (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .clear  (capture && ended_q == 1'(p)),
+        .terms  (term_q[p]),
+        .sum    (sum[p]),
+        .settled(settled[p])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -240,7 +206,7 @@ module kcf_fair #(
     end else begin
       if (capture) begin
         measured_q    <= ctx[ended_q].bank_valid && ctx[ended_q].enable;
-        hold_sum_q    <= sum_q[ended_q];
+        hold_sum_q    <= sum[ended_q];
         hold_length_q <= length_q[ended_q];
         hold_enable_q <= bank_enable_q[capture_bank];
         hold_weight_q <= bank_weight[capture_bank];
@@ -511,7 +477,10 @@ module kcf_fair #(
 
   // The parity tag of every start matches the window being summed
   a_sum_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) capture |-> total_q[ended_q] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> term_q[ended_q] == '0);
+
+  a_sum_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> settled[ended_q]);
 `endif
 
 endmodule

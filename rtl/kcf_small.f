@@ -26,6 +26,7 @@ rtl/kcf_synth_dp.sv
 rtl/kcf_synth.sv
 rtl/kcf_fair_log.sv
 rtl/kcf_fair_div.sv
+rtl/kcf_fair_acc.sv
 rtl/kcf_fair_loop.sv
 rtl/kcf_fair_math.sv
 rtl/kcf_fair.sv
