@@ -25,13 +25,14 @@ below.
        |                                                                 ^
    +---v----+   +-------------+   +-------------+       +-------------+  |
    | input  |-->| iteration 0 |-->| iteration 1 |-->..->| iteration n |--+-> output
-   | slice  |   +-------------+   +-------------+       +-------------+    slice
-   +--------+      ^  |  ^  |        ^  |  ^  |            ^  |  ^  |
-                   |  |  |  |        |  |  |  |            |  |  |  |
-         contexts  |  |  |  | pulse writes, bank holds,    |  |  |  | statistics
-                +--+--v--+--v--------+--v--+--v------------+--v--+--v--+
-                |  kcf_ctrl: window control, kcf_synth, kcf_fair       |<-- s_pwr
-                +-------------------------------+----------------------+
+   | slice  |   +-------------+   +-------------+       +-------------+  |  slice
+   +---+----+      ^  |  ^  |        ^  |  ^  |            ^  |  ^  |    |
+       |           |  |  |  |        |  |  |  |            |  |  |  |    v
+       +-----------|--|--|--|--------|--|--|--|------------|--|--|--|-> kcf_fair_tap
+         contexts  |  |  |  | pulse writes, bank holds,    |  |  |  |    | beat
+                +--+--v--+--v--------+--v--+--v------------+--v--+--v--+ | energy
+                |  kcf_ctrl: window control, kcf_synth, kcf_fair       |<+
+                +-------------------------------+----------------------+<-- s_pwr
                                                 |
                                        +--------v--------+
                                        |    kcf_regs     |<--> APB
@@ -67,7 +68,13 @@ kcf_ctrl            Control cluster wrapper
 kcf_window          Window starts, window contexts, swaps and overruns
 kcf_synth           Prototype memory, build sequencer, bank targets
 kcf_synth_dp        Composite pulse arithmetic with the NCO
-kcf_fair            Log weights, normalization, power reports
+kcf_fair            Window measurement, power reports, bank records
+kcf_fair_tap        Input delay line and beat energy beside the output slice
+kcf_fair_acc        Wide sum in 24-bit parts with registered carries
+kcf_fair_split      Carrier split sum of each bank
+kcf_fair_loop       Estimate, weight step and commit placement
+kcf_fair_log        Sequential base-2 logarithm
+kcf_fair_div        Sequential division by a carrier count
 kcf_fair_math       Sequential exponent and reciprocal engine
 kcf_regs            APB register file, shadows and commit
 kcf_stats           Per-window statistics and totals
@@ -137,6 +144,22 @@ its start and reads nothing else until its last tap.
 Control path
 *************
 
+The EVM estimate starts from the energy that the block injected, measured at
+the ports. A delay line of N beats on one-read-one-write register files holds
+the input beside the sample path, and each output beat is subtracted from the
+input beat it carries. The squared difference is summed per window, using the
+window parity that the beat carries, in three parts with registered carries so
+that no adder in the loop is wider than 24 bits. This measurement was chosen
+over two others compared on the model. A sum of the squared corrections, with
+or without the cross terms of starts at the same position in successive
+iterations, misses the overlap of pulses at nearby positions and reads 0.1 to
+0.9 dB low. Carrying the running correction through every iteration's delay
+line gets the total right but needs about as many register-file bits spread
+over every iteration, changes every kcf_cancel, and misses saturation. The
+measurement at the ports does not depend on how the corrections are computed,
+so changes to the cancellation algorithm leave it valid. The sum is split over
+the carriers by w^2 E of the bank record that the window used.
+
 A commit or a weight update first normalizes the log weights into linear
 weights in kcf_fair, which takes a fixed number of cycles. kcf_synth then makes
 one pass over the prototype words, with one carrier term per cycle. Each word
@@ -150,19 +173,43 @@ complete pulse, applies a commit, or abandons a late build and flags the
 overrun. kcf_regs publishes the statistics of a window when its last beat has
 passed the residual test, using the parity carried by every event.
 
+Energy measurement
+==================
+
+kcf_fair_tap keeps every input beat in a delay line one beat longer than the
+block latency. Its output register loads on the enable that pushes the
+matching beat into the output slice, together with a copy of that beat. The
+difference, the squares, the sum per lane and the sum over the lanes then take
+one register stage each. These stages run on every cycle and carry zero
+between pushed beats, so a stall never counts a beat twice. The first beat of
+a window is the first pushed beat whose parity differs from the beat before,
+and its start bit travels with its energy to kcf_fair. There kcf_fair_acc keeps
+the window sum in parts of 24, 24 and 10 bits, and the start bit captures the
+parts and the pending carries through one 34-bit adder into the held D.
+
+kcf_fair_split forms the split sum Q of a bank once the pass has written the
+bank record. It takes one carrier per cycle through the square of the weight
+and two 18 x 18 products with the halves of the energy, sums them in the same
+kind of parts and stores Q about ten cycles later, long before the pass ends.
+kcf_fair copies the record of the ended window's bank in the cycle of the
+window start, and kcf_fair_loop copies it again, with D and L, when the update
+starts, because the next window can end while an update is still running.
+
 **********
 Memories
 **********
 
 The memories of the large build are listed in the table below. The small
-build has the same kinds with 48 pulse memories, two delay-line register files
-and an 8-slot prototype memory.
+build has the same kinds with 48 pulse memories, two delay-line register files,
+two register files for the input delay of the energy measurement and an 8-slot
+prototype memory.
 
 ========================  =====  ===============  ==========================
 Memory                    Count  Size             Wrapper
 ========================  =====  ===============  ==========================
 Pulse taps                96     256 x 32         kcf_ram_1p
 Delay line                6      128 x 64         kcf_ram_1r1w
+Input delay, energy       4      128 x 64         kcf_ram_1r1w
 Prototype                 1      2048 x 32        kcf_ram_1p
 ========================  =====  ===============  ==========================
 
@@ -174,4 +221,6 @@ One asynchronous reset is released synchronously by kcf_rst_sync. Every
 control register is reset. The interpolator and power histories of kcf_detect
 are reset to zero, which implements the zero samples before the first beat.
 The delay line memories are not reset, and the output slice is masked until
-input beat 0 reaches it, so no unwritten word is ever output.
+input beat 0 reaches it, so no unwritten word is ever output. The input delay
+of the energy measurement is read only for output beats, so it is never read
+before it is written either.

@@ -21,7 +21,7 @@ module kcf_fair #(
     input logic pass_start,
     input logic pass_bank,
     output logic [1:0][CFG.carriers-1:0][kcf_pkg::WEIGHT_W-1:0] bank_weight,
-    input kcf_pkg::kcf_csq_t [CFG.iterations-1:0] csq,
+    input kcf_pkg::kcf_inject_t inject,
     input kcf_pkg::kcf_fairctl_t fairctl,
     input logic [CFG.slots-1:0][kcf_pkg::ENERGY_W-1:0] slot_energy,
     input logic pwr_valid,
@@ -45,103 +45,56 @@ module kcf_fair #(
 
   localparam int unsigned CARRIERS = CFG.carriers;
   localparam int unsigned CAR_W = $clog2(CARRIERS);
-  localparam int unsigned ITERS = CFG.iterations;
   localparam int unsigned SLOT_BITS = $clog2(CFG.slots);
-  localparam int unsigned S_W = 48;
+  localparam int unsigned D_W = 58;
   localparam int unsigned LEN_W = 24;
-
-  localparam int unsigned ITER_LAT = iteration_lat(CFG);
-  localparam int unsigned START_LAT = detect_lat(CFG) + ALLOC_LAT + EXCESS_LAT;
-
-  // A window's correction sum is complete this many enables after the next
-  // window starts. The count replaces a watch on the last iteration's window
-  // tag, which is meaningful only on beats that carry a start.
-  localparam int unsigned S_DELAY = (ITERS - 1) * ITER_LAT + START_LAT;
-  localparam int unsigned TRACK_W = $clog2(S_DELAY + 2);
+  localparam int unsigned SPLIT_W = 44;
 
   localparam int unsigned DEADLINE = 1024;
   localparam int unsigned SINCE_W = $clog2(DEADLINE + 2);
 
-  if (S_DELAY >= WINDOW_MIN) begin : g_delay_check
+  // The injected energy of a window is taken a few cycles after its last
+  // output beat, block_lat enables after the next window starts.
+  if (block_lat(CFG) + 8 >= WINDOW_MIN) begin : g_delay_check
     $error("kcf_fair: a window must be complete before the next one starts");
   end
 
   // ---------------------------------------------------------------------------
-  // Correction sums per window parity
+  // Injected energy and window lengths
   // ---------------------------------------------------------------------------
 
-  logic [1:0][ITERS-1:0][CSQ_W-1:0] term_q;
-  logic [1:0][  S_W-1:0]            sum;
-  logic [1:0]                       settled;
-  logic                             capture;
-  logic                             ended_q;
+  // The first output beat of a window restarts the sum and takes the total of
+  // the window before, pending carries included.
+  logic [D_W-1:0] injected;
+  logic           capture_q;
+  logic           ended_q;
 
-  // Each parity takes only the starts of its own windows. The terms are
-  // registered on every cycle and are zero while the pipeline holds, so a sum
-  // is complete a fixed number of cycles after its last enable.
+  kcf_fair_acc #(
+      .CFG   (CFG),
+      .WIDTH (D_W),
+      .TERMS (1),
+      .TERM_W(INJECT_W)
+  ) u_injected (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(inject.start),
+      .take (inject.start),
+      .terms(inject.energy),
+      .sum  (injected)
+  );
+
+  logic [1:0][LEN_W-1:0] length_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      term_q <= '0;
-    end else begin
-      for (int p = 0; p < 2; p++) begin
-        for (int i = 0; i < ITERS; i++) begin
-          term_q[p][i] <= (en && csq[i].valid && csq[i].win == 1'(p)) ? csq[i].csq : '0;
-        end
-      end
-    end
-  end
-
-  for (genvar p = 0; p < 2; p++) begin : g_sum
-    kcf_fair_acc #(
-        .CFG   (CFG),
-        .WIDTH (S_W),
-        .TERMS (ITERS),
-        .TERM_W(CSQ_W)
-    ) u_acc (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .clear  (capture && ended_q == 1'(p)),
-        .terms  (term_q[p]),
-        .sum    (sum[p]),
-        .settled(settled[p])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Window ends and lengths
-  // ---------------------------------------------------------------------------
-
-  logic [TRACK_W-1:0]            track_q;
-  logic [        2:0]            fire_q;
-  logic [        1:0][LEN_W-1:0] length_q;
-  logic                          fire;
-
-  assign fire    = en && (track_q == TRACK_W'(S_DELAY));
-  assign capture = fire_q[2];
-
-  // Reset leaves the tracker idle, so the window before the first marker ends
-  // without a capture.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_q  <= TRACK_W'(S_DELAY + 1);
       ended_q  <= 1'b0;
-      fire_q   <= '0;
       length_q <= '0;
-    end else begin
-      fire_q <= {fire_q[1:0], fire};
-      if (en) begin
-        if (window_start) begin
-          track_q          <= TRACK_W'(1);
-          ended_q          <= ~in_win;
-          length_q[in_win] <= LEN_W'(1);
-        end else begin
-          if (track_q <= TRACK_W'(S_DELAY)) begin
-            track_q <= track_q + 1'b1;
-          end
-          if (length_q[in_win] != '1) begin
-            length_q[in_win] <= length_q[in_win] + 1'b1;
-          end
-        end
+    end else if (en) begin
+      if (window_start) begin
+        ended_q          <= ~in_win;
+        length_q[in_win] <= LEN_W'(1);
+      end else if (length_q[in_win] != '1) begin
+        length_q[in_win] <= length_q[in_win] + 1'b1;
       end
     end
   end
@@ -178,45 +131,67 @@ module kcf_fair #(
     end
   end
 
-  // A pass into the measured bank can start before the update reads it, so
-  // the record is copied when the correction sum is complete.
+  logic [1:0][SPLIT_W-1:0] bank_split;
+
+  kcf_fair_split #(
+      .CFG    (CFG),
+      .SPLIT_W(SPLIT_W)
+  ) u_split (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pass_start (pass_start),
+      .pass_bank  (pass_bank),
+      .bank_enable(bank_enable_q),
+      .bank_weight(bank_weight),
+      .bank_energy(bank_energy_q),
+      .bank_split (bank_split)
+  );
+
+  // The record is copied when the window ends. Its bank is still in use then,
+  // while a pass may rewrite it before the injected energy is complete. The
+  // captured sum itself is the held D.
   logic                              measured_q;
-  logic [     S_W-1:0]               hold_sum_q;
   logic [   LEN_W-1:0]               hold_length_q;
   logic [CARRIERS-1:0]               hold_enable_q;
   logic [CARRIERS-1:0][WEIGHT_W-1:0] hold_weight_q;
   logic [CARRIERS-1:0][ENERGY_W-1:0] hold_energy_q;
   logic [CARRIERS-1:0][BUDGET_W-1:0] hold_budget_q;
+  logic [ SPLIT_W-1:0]               hold_split_q;
   logic                              sum_ready_q;
   logic                              pair;
-  logic                              capture_bank;
+  logic                              ended_bank;
 
-  assign capture_bank = ctx[ended_q].bank;
+  assign ended_bank = ctx[~in_win].bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       measured_q    <= 1'b0;
-      hold_sum_q    <= '0;
       hold_length_q <= '0;
       hold_enable_q <= '0;
       hold_weight_q <= '0;
       hold_energy_q <= '0;
       hold_budget_q <= '0;
+      hold_split_q  <= '0;
+      capture_q     <= 1'b0;
       sum_ready_q   <= 1'b0;
     end else begin
-      if (capture) begin
+      if (en && window_start) begin
+        hold_enable_q <= bank_enable_q[ended_bank];
+        hold_weight_q <= bank_weight[ended_bank];
+        hold_energy_q <= bank_energy_q[ended_bank];
+        hold_budget_q <= bank_budget_q[ended_bank];
+        hold_split_q  <= bank_split[ended_bank];
+      end
+
+      capture_q <= inject.start;
+      if (inject.start) begin
         measured_q    <= ctx[ended_q].bank_valid && ctx[ended_q].enable;
-        hold_sum_q    <= sum[ended_q];
         hold_length_q <= length_q[ended_q];
-        hold_enable_q <= bank_enable_q[capture_bank];
-        hold_weight_q <= bank_weight[capture_bank];
-        hold_energy_q <= bank_energy_q[capture_bank];
-        hold_budget_q <= bank_budget_q[capture_bank];
       end
 
       if (en && window_start) begin
         sum_ready_q <= 1'b0;
-      end else if (capture) begin
+      end else if (capture_q) begin
         sum_ready_q <= 1'b1;
       end else if (pair) begin
         sum_ready_q <= 1'b0;
@@ -331,12 +306,12 @@ module kcf_fair #(
       evt_zero_power     <= 1'b0;
     end else begin
       evt_missing_report <= pair && measured_q && !present;
-      evt_quiet_window   <= pair && measured_q && present && hold_sum_q == '0;
+      evt_quiet_window   <= pair && measured_q && present && injected == '0;
       evt_zero_power     <= pair && measured_q && present && zero_power;
 
       if (en && window_start) begin
         pending_q <= 1'b0;
-      end else if (pair && measured_q && present && hold_sum_q != '0) begin
+      end else if (pair && measured_q && present && injected != '0) begin
         pending_q <= 1'b1;
       end else if (start_update) begin
         pending_q <= 1'b0;
@@ -358,20 +333,22 @@ module kcf_fair #(
   logic [CARRIERS-1:0]             loop_old;
 
   kcf_fair_loop #(
-      .CFG  (CFG),
-      .S_W  (S_W),
-      .LEN_W(LEN_W)
+      .CFG    (CFG),
+      .D_W    (D_W),
+      .SPLIT_W(SPLIT_W),
+      .LEN_W  (LEN_W)
   ) u_loop (
       .clk         (clk),
       .rst_n       (rst_n),
       .start_update(start_update),
       .start_commit(commit_request),
-      .correction  (hold_sum_q),
+      .injected    (injected),
       .beats       (hold_length_q),
       .rec_enable  (hold_enable_q),
       .rec_weight  (hold_weight_q),
       .rec_energy  (hold_energy_q),
       .rec_budget  (hold_budget_q),
+      .rec_split   (hold_split_q),
       .power       (snapshot_q),
       .table_active(table_active),
       .table_shadow(table_shadow),
@@ -464,10 +441,10 @@ module kcf_fair #(
   assert property (@(posedge clk) disable iff (!rst_n) !pwr_take |=> $stable(car_power));
 
   a_capture_once :
-  assert property (@(posedge clk) disable iff (!rst_n) capture |-> !sum_ready_q);
+  assert property (@(posedge clk) disable iff (!rst_n) capture_q |-> !sum_ready_q);
 
   a_window_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) capture |-> !(en && window_start));
+  assert property (@(posedge clk) disable iff (!rst_n) capture_q |-> !(en && window_start));
 
   a_update_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_update |-> !loop_busy && !math_live_q);
@@ -475,12 +452,6 @@ module kcf_fair #(
   a_request_not_commit :
   assert property (@(posedge clk) disable iff (!rst_n) update_request |-> !commit_open);
 
-  // The parity tag of every start matches the window being summed
-  a_sum_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) capture |-> term_q[ended_q] == '0);
-
-  a_sum_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) capture |-> settled[ended_q]);
 `endif
 
 endmodule

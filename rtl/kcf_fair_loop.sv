@@ -4,20 +4,22 @@
 // =============================================================================
 
 module kcf_fair_loop #(
-    parameter kcf_pkg::kcf_cfg_t CFG   = kcf_pkg::KCF_CFG,
-    parameter int unsigned       S_W   = 48,
-    parameter int unsigned       LEN_W = 24
+    parameter kcf_pkg::kcf_cfg_t CFG     = kcf_pkg::KCF_CFG,
+    parameter int unsigned       D_W     = 58,
+    parameter int unsigned       LEN_W   = 24,
+    parameter int unsigned       SPLIT_W = 44
 ) (
     input  logic                                                            clk,
     input  logic                                                            rst_n,
     input  logic                                                            start_update,
     input  logic                                                            start_commit,
-    input  logic                  [         S_W-1:0]                        correction,
+    input  logic                  [         D_W-1:0]                        injected,
     input  logic                  [       LEN_W-1:0]                        beats,
     input  logic                  [CFG.carriers-1:0]                        rec_enable,
     input  logic                  [CFG.carriers-1:0][kcf_pkg::WEIGHT_W-1:0] rec_weight,
     input  logic                  [CFG.carriers-1:0][kcf_pkg::ENERGY_W-1:0] rec_energy,
     input  logic                  [CFG.carriers-1:0][kcf_pkg::BUDGET_W-1:0] rec_budget,
+    input  logic                  [     SPLIT_W-1:0]                        rec_split,
     input  logic                  [CFG.carriers-1:0][   kcf_pkg::PWR_W-1:0] power,
     input  kcf_pkg::kcf_carrier_t [CFG.carriers-1:0]                        table_active,
     input  kcf_pkg::kcf_carrier_t [CFG.carriers-1:0]                        table_shadow,
@@ -47,7 +49,7 @@ module kcf_fair_loop #(
   localparam int unsigned CAR_W = $clog2(CARRIERS);
   localparam int unsigned COUNT_W = CAR_W + 1;
   localparam int unsigned SLOT_BITS = $clog2(CFG.slots);
-  localparam int unsigned LOG_IN_W = S_W;
+  localparam int unsigned LOG_IN_W = D_W;
   localparam int unsigned LOG_W = $clog2(LOG_IN_W) + 16;
   localparam int unsigned VAL_W = 28;
   localparam int unsigned SUM_W = 32;
@@ -63,7 +65,7 @@ module kcf_fair_loop #(
   localparam int unsigned DIV_CYC = DIV_LAT + 1;
   localparam int unsigned CYC_W = 6;
 
-  localparam logic signed [VAL_W-1:0] COMMON_OFFSET = VAL_W'((40 + ((CFG.lanes == 2) ? 1 : 0)) << 16);
+  localparam logic signed [VAL_W-1:0] COMMON_OFFSET = VAL_W'((17 + ((CFG.lanes == 2) ? 1 : 0)) << 16);
   localparam logic signed [VAL_W-1:0] BUDGET_OFFSET = VAL_W'(32 << 16);
 
   typedef enum logic [4:0] {
@@ -89,8 +91,9 @@ module kcf_fair_loop #(
   } phase_e;
 
   typedef enum logic [3:0] {
-    OPD_CORRECTION,
+    OPD_INJECTED,
     OPD_BEATS,
+    OPD_SPLIT,
     OPD_WEIGHT,
     OPD_ENERGY,
     OPD_POWER,
@@ -118,12 +121,13 @@ module kcf_fair_loop #(
 
   function automatic op_t op_of(phase_e phase, logic [2:0] index);
     op_t op;
-    op = '{operand: OPD_CORRECTION, first: COEF_ZERO, second: COEF_ZERO};
+    op = '{operand: OPD_INJECTED, first: COEF_ZERO, second: COEF_ZERO};
     unique case (phase)
       U_COMMON: begin
         unique case (index)
-          3'd0:    op = '{operand: OPD_CORRECTION, first: COEF_PLUS, second: COEF_ZERO};
-          default: op = '{operand: OPD_BEATS, first: COEF_MINUS, second: COEF_ZERO};
+          3'd0:    op = '{operand: OPD_INJECTED, first: COEF_PLUS, second: COEF_ZERO};
+          3'd1:    op = '{operand: OPD_BEATS, first: COEF_MINUS, second: COEF_ZERO};
+          default: op = '{operand: OPD_SPLIT, first: COEF_MINUS, second: COEF_ZERO};
         endcase
       end
       U_CARRIER: begin
@@ -199,7 +203,8 @@ module kcf_fair_loop #(
       energy_old[k] = slot_energy[table_active[k].slot[SLOT_BITS-1:0]];
       energy_new[k] = slot_energy[table_shadow[k].slot[SLOT_BITS-1:0]];
 
-      measured_d[k] = rec_enable[k] && rec_weight[k] != '0 && rec_energy[k] != '0 && power[k] != '0;
+      measured_d[k] = rec_enable[k] && rec_weight[k] != '0 && rec_energy[k] != '0 && power[k] != '0
+                   && rec_split != '0;
       used_d[k] = start_commit
                 ? table_active[k].enable && table_active[k].budget != '0 && energy_old[k] != '0
                   && power[k] != '0
@@ -241,7 +246,7 @@ module kcf_fair_loop #(
     ops = 3'd0;
     per_carrier = CYC_W'(1);
     unique case (phase_q)
-      U_COMMON: ops = 3'd2;
+      U_COMMON: ops = 3'd3;
       U_CARRIER: ops = 3'd4;
       C_CARRIER: ops = 3'd5;
       U_MOVE: per_carrier = CYC_W'(5);
@@ -329,6 +334,37 @@ module kcf_fair_loop #(
   assign done = (phase_q == LOOP_DONE);
 
   // ---------------------------------------------------------------------------
+  // Window record
+  // ---------------------------------------------------------------------------
+
+  // The record is held for the whole update, because the next window can end
+  // and replace its source while the update still runs.
+  logic [     D_W-1:0]               injected_q;
+  logic [   LEN_W-1:0]               beats_q;
+  logic [ SPLIT_W-1:0]               split_q;
+  logic [CARRIERS-1:0][WEIGHT_W-1:0] weight_q;
+  logic [CARRIERS-1:0][ENERGY_W-1:0] energy_q;
+  logic [CARRIERS-1:0][BUDGET_W-1:0] budget_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      injected_q <= '0;
+      beats_q    <= '0;
+      split_q    <= '0;
+      weight_q   <= '0;
+      energy_q   <= '0;
+      budget_q   <= '0;
+    end else if (start_update) begin
+      injected_q <= injected;
+      beats_q    <= beats;
+      split_q    <= rec_split;
+      weight_q   <= rec_weight;
+      energy_q   <= rec_energy;
+      budget_q   <= rec_budget;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Logarithm and divider
   // ---------------------------------------------------------------------------
 
@@ -345,12 +381,13 @@ module kcf_fair_loop #(
 
   always_comb begin
     unique case (op.operand)
-      OPD_CORRECTION: log_operand = correction;
-      OPD_BEATS:      log_operand = LOG_IN_W'(beats);
-      OPD_WEIGHT:     log_operand = LOG_IN_W'(rec_weight[carrier_q]);
-      OPD_ENERGY:     log_operand = LOG_IN_W'(rec_energy[carrier_q]);
+      OPD_INJECTED:   log_operand = injected_q;
+      OPD_BEATS:      log_operand = LOG_IN_W'(beats_q);
+      OPD_SPLIT:      log_operand = LOG_IN_W'(split_q);
+      OPD_WEIGHT:     log_operand = LOG_IN_W'(weight_q[carrier_q]);
+      OPD_ENERGY:     log_operand = LOG_IN_W'(energy_q[carrier_q]);
       OPD_POWER:      log_operand = LOG_IN_W'(power_q[carrier_q]);
-      OPD_BUDGET:     log_operand = LOG_IN_W'(rec_budget[carrier_q]);
+      OPD_BUDGET:     log_operand = LOG_IN_W'(budget_q[carrier_q]);
       OPD_BUDGET_OLD: log_operand = LOG_IN_W'(table_active[carrier_q].budget);
       OPD_ENERGY_OLD: log_operand = LOG_IN_W'(energy_old[carrier_q]);
       OPD_BUDGET_NEW: log_operand = LOG_IN_W'(table_shadow[carrier_q].budget);

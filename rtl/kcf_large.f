@@ -26,9 +26,11 @@ rtl/kcf_synth.sv
 rtl/kcf_fair_log.sv
 rtl/kcf_fair_div.sv
 rtl/kcf_fair_acc.sv
+rtl/kcf_fair_split.sv
 rtl/kcf_fair_loop.sv
 rtl/kcf_fair_math.sv
 rtl/kcf_fair.sv
+rtl/kcf_fair_tap.sv
 rtl/kcf_ctrl.sv
 rtl/kcf_stats.sv
 rtl/kcf_regs.sv

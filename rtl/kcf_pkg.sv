@@ -68,6 +68,7 @@ package kcf_pkg;
   localparam int unsigned ENERGY_W = 24;  // prototype energy, LSB 2^-16
   localparam int unsigned GEN_SUM_W = 23;  // generator output, LSB 2^-17
   localparam int unsigned PSUM_W = 26;  // pulse sum per lane, LSB 2^-17
+  localparam int unsigned INJECT_W = 34;  // beat energy |x - y|^2, LSB 2^-30
 
   localparam int unsigned GUARD_MIN = 4;
   localparam int unsigned GUARD_MAX = 64;
@@ -196,6 +197,12 @@ package kcf_pkg;
     logic             win;
     logic [CSQ_W-1:0] csq;
   } kcf_csq_t;
+
+  // Energy taken out of one output beat, kcf_fair_tap to kcf_fair
+  typedef struct packed {
+    logic                start;
+    logic [INJECT_W-1:0] energy;
+  } kcf_inject_t;
 
   // Peak events per beat, kcf_alloc to kcf_regs
   typedef struct packed {

@@ -109,7 +109,7 @@ module kcf_top #(
   kcf_winctx_t    [             1:0]               ctx;
   kcf_pulse_wr_t                                   pulse_wr;
   logic           [       ITERS-1:0][         1:0] bank_busy;
-  kcf_csq_t       [       ITERS-1:0]               csq;
+  kcf_inject_t                                     inject;
   kcf_peak_evt_t  [       ITERS-1:0]               peak_evt;
   kcf_over_evt_t  [       ITERS-1:0]               over_evt;
   kcf_pwr_t                                        pwr;
@@ -143,6 +143,12 @@ module kcf_top #(
   logic                                            evt_short_window;
   logic                                            evt_quiet_window;
 
+  // The iterations still report the squared correction of every start, which
+  // nothing reads because the estimate counts the injected energy.
+  /* verilator lint_off UNUSEDSIGNAL */
+  kcf_csq_t       [       ITERS-1:0]               csq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign pwr.last    = s_pwr_tlast;
   assign pwr.carrier = s_pwr_tid;
   assign pwr.power   = s_pwr_tdata;
@@ -158,7 +164,7 @@ module kcf_top #(
       .ctx               (ctx),
       .bank_busy         (bank_busy),
       .pulse_wr          (pulse_wr),
-      .csq               (csq),
+      .inject            (inject),
       .pwr_valid         (s_pwr_tvalid),
       .pwr_ready         (pwr_ready),
       .pwr               (pwr),
@@ -332,6 +338,23 @@ module kcf_top #(
   assign m_axis_tvalid = out_valid && rst_n_sync;
   assign m_axis_tdata  = m_axis_beat.iq;
   assign m_axis_tuser  = m_axis_beat.marker;
+
+  // ---------------------------------------------------------------------------
+  // Injected energy
+  // ---------------------------------------------------------------------------
+
+  kcf_fair_tap #(
+      .CFG(CFG)
+  ) u_fair_tap (
+      .clk     (clk),
+      .rst_n   (rst_n_sync),
+      .en      (en),
+      .out_push(out_push),
+      .in_iq   (in_beat.iq),
+      .out_iq  (stage_iq[ITERS]),
+      .out_win (stage_win[ITERS]),
+      .inject  (inject)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
