@@ -51,18 +51,28 @@ module kcf_fair_loop #(
   localparam int unsigned SLOT_BITS = $clog2(CFG.slots);
   localparam int unsigned LOG_IN_W = D_W;
   localparam int unsigned LOG_W = $clog2(LOG_IN_W) + 16;
+  // A sum over the carriers stays below 2^26 in magnitude, so the sums take
+  // the width of the log values.
   localparam int unsigned VAL_W = 28;
-  localparam int unsigned SUM_W = 32;
+  localparam int unsigned SUM_W = VAL_W;
+  localparam int unsigned LOW_W = 24;
+  localparam int unsigned HIGH_W = VAL_W - LOW_W;
   localparam int unsigned CLAMP_W = 24;
   localparam int unsigned STEP_E_W = 18;
   localparam int unsigned PRODUCT_W = 36;
   localparam int unsigned MOVE_W = 20;
 
-  // One logarithm per op, and its result is added in the last cycle of the op
+  // One logarithm per op. The logarithm of every op after the first starts in
+  // the last cycle of the op before, so each result is added by the second
+  // last cycle of its op and its carry settles before the op ends.
   localparam int unsigned LOG_LAT = 19;
   localparam int unsigned OP_CYC = LOG_LAT + 1;
+
+  // The divider starts a few cycles into its phase, after the sums have
+  // settled, and delivers in the last cycle of the phase.
   localparam int unsigned DIV_LAT = SUM_W + 3;
-  localparam int unsigned DIV_CYC = DIV_LAT + 1;
+  localparam int unsigned DIV_CYC = 36;
+  localparam int unsigned DIV_START = DIV_CYC - 1 - DIV_LAT;
   localparam int unsigned CYC_W = 6;
 
   localparam logic signed [VAL_W-1:0] COMMON_OFFSET = VAL_W'((17 + ((CFG.lanes == 2) ? 1 : 0)) << 16);
@@ -153,14 +163,42 @@ module kcf_fair_loop #(
     return op;
   endfunction
 
-  function automatic logic signed [VAL_W-1:0] accumulate(logic signed [VAL_W-1:0] sum, coef_e coef,
-                                                         logic [LOG_W-1:0] value);
-    logic signed [VAL_W-1:0] term;
+  // A sum of VAL_W bits whose low part passes its carry to the high part one
+  // cycle later. The value is exact once the carry has settled.
+  typedef struct packed {
+    logic [VAL_W-1:0] value;
+    logic             carry;
+  } split_t;
+
+  function automatic split_t split_add(split_t sum, logic [VAL_W-1:0] term, logic subtract);
+    logic   [VAL_W-1:0] operand;
+    logic   [  LOW_W:0] low_sum;
+    split_t             result;
+    operand = subtract ? ~term : term;
+    low_sum = (LOW_W + 1)'(sum.value[LOW_W-1:0]) + (LOW_W + 1)'(operand[LOW_W-1:0])
+            + (LOW_W + 1)'(subtract);
+    result.value[LOW_W-1:0] = low_sum[LOW_W-1:0];
+    result.value[VAL_W-1:LOW_W] = sum.value[VAL_W-1:LOW_W] + operand[VAL_W-1:LOW_W]
+                                + HIGH_W'(sum.carry);
+    result.carry = low_sum[LOW_W];
+    return result;
+  endfunction
+
+  function automatic split_t split_settle(split_t sum);
+    split_t result;
+    result.value[LOW_W-1:0] = sum.value[LOW_W-1:0];
+    result.value[VAL_W-1:LOW_W] = sum.value[VAL_W-1:LOW_W] + HIGH_W'(sum.carry);
+    result.carry = 1'b0;
+    return result;
+  endfunction
+
+  function automatic split_t accumulate(split_t sum, coef_e coef, logic [LOG_W-1:0] value);
+    logic [VAL_W-1:0] term;
     term = (coef inside {COEF_PLUS2, COEF_MINUS2}) ? VAL_W'(value) << 1 : VAL_W'(value);
     unique case (coef)
-      COEF_PLUS, COEF_PLUS2:   return sum + term;
-      COEF_MINUS, COEF_MINUS2: return sum - term;
-      default:                 return sum;
+      COEF_PLUS, COEF_PLUS2:   return split_add(sum, term, 1'b0);
+      COEF_MINUS, COEF_MINUS2: return split_add(sum, term, 1'b1);
+      default:                 return split_settle(sum);
     endcase
   endfunction
 
@@ -239,6 +277,7 @@ module kcf_fair_loop #(
   logic               last_carrier;
   logic               wrap;
   logic               op_last_cycle;
+  logic               op_result;
   logic               phase_end;
   phase_e             next_phase;
 
@@ -265,6 +304,8 @@ module kcf_fair_loop #(
   assign last_carrier = !carrier_phase || (carrier_q == CAR_W'(CARRIERS - 1));
   assign wrap = log_phase && (op_q == ops);
   assign op_last_cycle = log_phase && !wrap && (cyc_q == CYC_W'(OP_CYC - 1));
+  assign op_result = log_phase && !wrap
+                   && (cyc_q == ((op_q == '0) ? CYC_W'(OP_CYC - 1) : CYC_W'(OP_CYC - 2)));
 
   always_comb begin
     if (log_phase) begin
@@ -370,17 +411,22 @@ module kcf_fair_loop #(
 
   logic         [CARRIERS-1:0][PWR_W-1:0] power_q;
   kcf_fairctl_t                           fairctl_q;
-  op_t                                    op;
+  coef_e                                  first_coef;
+  coef_e                                  second_coef;
+  operand_e                               log_operand_sel;
   logic         [LOG_IN_W-1:0]            log_operand;
   logic         [   LOG_W-1:0]            log_result;
   logic                                   log_busy;
   logic                                   log_start;
 
-  assign op = op_of(phase_q, op_q);
-  assign log_start = log_phase && !wrap && (cyc_q == '0);
+  assign first_coef = op_of(phase_q, op_q).first;
+  assign second_coef = op_of(phase_q, op_q).second;
+  assign log_operand_sel = op_of(phase_q, (cyc_q == '0) ? op_q : op_q + 1'b1).operand;
+  assign log_start = log_phase && !wrap
+                   && ((cyc_q == '0 && op_q == '0) || (op_last_cycle && op_q + 1'b1 < ops));
 
   always_comb begin
-    unique case (op.operand)
+    unique case (log_operand_sel)
       OPD_INJECTED:   log_operand = injected_q;
       OPD_BEATS:      log_operand = LOG_IN_W'(beats_q);
       OPD_SPLIT:      log_operand = LOG_IN_W'(split_q);
@@ -416,8 +462,8 @@ module kcf_fair_loop #(
   logic                    div_result;
 
   assign div_phase = phase_q inside {U_DIV_MOVE, U_DIV_SHIFT, C_DIV_RESIDUAL, C_DIV_OLD, C_DIV_PLACED};
-  assign div_start = div_phase && (cyc_q == '0);
-  assign div_result = div_phase && (cyc_q == CYC_W'(DIV_LAT));
+  assign div_start = div_phase && (cyc_q == CYC_W'(DIV_START));
+  assign div_result = div_phase && (cyc_q == CYC_W'(DIV_CYC - 1));
 
   kcf_fair_div #(
       .CFG  (CFG),
@@ -453,8 +499,8 @@ module kcf_fair_loop #(
   logic        [ CARRIERS-1:0][ EVM_W-1:0] evm_q;
   logic        [ CARRIERS-1:0][LOGW_W-1:0] logw_q;
 
-  logic signed [    VAL_W-1:0]             acc_first_q;
-  logic signed [    VAL_W-1:0]             acc_second_q;
+  split_t                                  acc_first_q;
+  split_t                                  acc_second_q;
   logic signed [    VAL_W-1:0]             common_q;
   logic signed [    VAL_W-1:0]             high_q;
   logic signed [    VAL_W-1:0]             low_q;
@@ -464,8 +510,8 @@ module kcf_fair_loop #(
   logic signed [ STEP_E_W-1:0]             error_q;
   logic signed [PRODUCT_W-1:0]             product_q;
   logic signed [   MOVE_W-1:0]             rounded_q;
-  logic signed [    SUM_W-1:0]             sum_first_q;
-  logic signed [    SUM_W-1:0]             sum_second_q;
+  split_t                                  sum_first_q;
+  split_t                                  sum_second_q;
   logic signed [    SUM_W-1:0]             quotient_q;
   logic signed [    VAL_W-1:0]             residual_q;
   logic signed [    SUM_W-1:0]             old_mean_q;
@@ -486,12 +532,12 @@ module kcf_fair_loop #(
   assign estimate = work_q >>> 8;
 
   always_comb begin
-    div_numerator   = sum_first_q;
+    div_numerator   = sum_first_q.value;
     div_denominator = {1'b0, used_count_q};
     unique case (phase_q)
-      U_DIV_SHIFT:  div_numerator = sum_first_q - sum_second_q;
+      U_DIV_SHIFT:  div_numerator = sum_first_q.value - sum_second_q.value;
       C_DIV_OLD: begin
-        div_numerator   = sum_second_q;
+        div_numerator   = sum_second_q.value;
         div_denominator = {1'b0, active_count_q};
       end
       C_DIV_PLACED: div_denominator = {1'b0, placed_count_q};
@@ -561,16 +607,21 @@ module kcf_fair_loop #(
       sum_second_q   <= '0;
       range_found_q  <= 1'b0;
     end else begin
+      acc_first_q  <= split_settle(acc_first_q);
+      acc_second_q <= split_settle(acc_second_q);
+      sum_first_q  <= split_settle(sum_first_q);
+      sum_second_q <= split_settle(sum_second_q);
+
       unique case (phase_q)
 
         // Log sums of the estimate and of the placement targets
         U_COMMON, U_CARRIER, C_CARRIER: begin
-          if (op_last_cycle) begin
-            acc_first_q  <= accumulate(acc_first_q, op.first, log_result);
-            acc_second_q <= accumulate(acc_second_q, op.second, log_result);
+          if (op_result) begin
+            acc_first_q  <= accumulate(acc_first_q, first_coef, log_result);
+            acc_second_q <= accumulate(acc_second_q, second_coef, log_result);
           end
           if (phase_q == U_CARRIER && op_q == 3'd3 && cyc_q == '0) begin
-            work_q <= acc_first_q + VAL_W'(128);
+            work_q <= acc_first_q.value + VAL_W'(128);
           end
           if (phase_q == U_CARRIER && op_q == 3'd3 && cyc_q == CYC_W'(1)) begin
             evm_q[carrier_q] <= (estimate > VAL_W'(32767)) ? EVM_W'(32767)
@@ -579,16 +630,16 @@ module kcf_fair_loop #(
           if (wrap) begin
             unique case (phase_q)
               U_COMMON: begin
-                common_q    <= acc_first_q - COMMON_OFFSET;
-                acc_first_q <= acc_first_q - COMMON_OFFSET;
+                common_q    <= acc_first_q.value - COMMON_OFFSET;
+                acc_first_q <= split_t'({acc_first_q.value - COMMON_OFFSET, 1'b0});
               end
               U_CARRIER: begin
-                first_q[carrier_q] <= acc_first_q + BUDGET_OFFSET;
-                acc_first_q        <= common_q;
+                first_q[carrier_q] <= acc_first_q.value + BUDGET_OFFSET;
+                acc_first_q        <= split_t'({common_q, 1'b0});
               end
               default: begin
-                first_q[carrier_q]  <= acc_first_q;
-                second_q[carrier_q] <= acc_second_q;
+                first_q[carrier_q]  <= acc_first_q.value;
+                second_q[carrier_q] <= acc_second_q.value;
                 acc_first_q         <= '0;
                 acc_second_q        <= '0;
               end
@@ -628,7 +679,7 @@ module kcf_fair_loop #(
             default: begin
               if (used_q[carrier_q]) begin
                 second_q[carrier_q] <= -VAL_W'(rounded_q);
-                sum_first_q         <= sum_first_q - SUM_W'(rounded_q);
+                sum_first_q         <= split_add(sum_first_q, SUM_W'(rounded_q), 1'b1);
               end
             end
           endcase
@@ -659,8 +710,8 @@ module kcf_fair_loop #(
             default: begin
               if (used_q[carrier_q]) begin
                 first_q[carrier_q] <= VAL_W'(signed'(clamped_q));
-                sum_first_q        <= sum_first_q + SUM_W'(signed'(logw_q[carrier_q]));
-                sum_second_q       <= sum_second_q + SUM_W'(signed'(clamped_q));
+                sum_first_q <= split_add(sum_first_q, SUM_W'(signed'(logw_q[carrier_q])), 1'b0);
+                sum_second_q <= split_add(sum_second_q, SUM_W'(signed'(clamped_q)), 1'b0);
               end
             end
           endcase
@@ -681,10 +732,10 @@ module kcf_fair_loop #(
             work_q <= scaled_logw - first_q[carrier_q];
           end else begin
             if (used_q[carrier_q]) begin
-              sum_first_q <= sum_first_q + SUM_W'(work_q);
+              sum_first_q <= split_add(sum_first_q, SUM_W'(work_q), 1'b0);
             end
             if (active_q[carrier_q]) begin
-              sum_second_q <= sum_second_q + SUM_W'(scaled_logw);
+              sum_second_q <= split_add(sum_second_q, SUM_W'(scaled_logw), 1'b0);
             end
           end
         end
@@ -702,7 +753,7 @@ module kcf_fair_loop #(
             default: begin
               if (placed_q[carrier_q]) begin
                 first_q[carrier_q] <= work_q;
-                sum_first_q        <= sum_first_q + SUM_W'(work_q);
+                sum_first_q        <= split_add(sum_first_q, SUM_W'(work_q), 1'b0);
               end
             end
           endcase
@@ -748,7 +799,16 @@ module kcf_fair_loop #(
 
 `ifndef SYNTHESIS
   a_log_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) op_last_cycle |-> !log_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) op_result |-> !log_busy);
+
+  a_acc_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrap || (phase_q == U_CARRIER && op_q == 3'd3 && cyc_q == '0)
+    |-> !acc_first_q.carry && !acc_second_q.carry);
+
+  a_sum_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    div_start |-> !sum_first_q.carry && !sum_second_q.carry);
 
   a_div_ready :
   assert property (@(posedge clk) disable iff (!rst_n) div_result |-> !div_busy);
