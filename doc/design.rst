@@ -73,6 +73,7 @@ kcf_fair_tap        Input delay line and beat energy beside the output slice
 kcf_fair_acc        Wide sum in 24-bit parts with registered carries
 kcf_fair_split      Carrier split sum of each bank
 kcf_fair_loop       Estimate, weight step and commit placement
+kcf_fair_operand    Carrier sets, held window record, logarithm operands
 kcf_fair_log        Sequential base-2 logarithm
 kcf_fair_div        Sequential division by a carrier count
 kcf_fair_math       Sequential exponent and reciprocal engine
@@ -192,8 +193,16 @@ bank record. It takes one carrier per cycle through the square of the weight
 and two 18 x 18 products with the halves of the energy, sums them in the same
 kind of parts and stores Q about ten cycles later, long before the pass ends.
 kcf_fair copies the record of the ended window's bank in the cycle of the
-window start, and kcf_fair_loop copies it again, with D and L, when the update
-starts, because the next window can end while an update is still running.
+window start, and kcf_fair_operand copies it again, with D and L, when the
+update starts, because the next window can end while an update is still
+running.
+
+The sums of kcf_fair_loop are split in the same way, a 24-bit low part with
+its carry entering the high part one cycle later. The logarithm of every op
+after the first of a carrier starts in the last cycle of the op before, so each
+log sum has settled when it is read. The divider works on 28-bit sums, which
+hold every reachable carrier sum, and starts four cycles into its phase. None
+of this moves a result or an event by a cycle.
 
 **********
 Memories

@@ -53,8 +53,8 @@ module kcf_fair #(
   localparam int unsigned DEADLINE = 1024;
   localparam int unsigned SINCE_W = $clog2(DEADLINE + 2);
 
-  // The injected energy of a window is taken a few cycles after its last
-  // output beat, block_lat enables after the next window starts.
+  // The injected energy of a window is captured a few cycles after enable
+  // block_lat of the next window.
   if (block_lat(CFG) + 8 >= WINDOW_MIN) begin : g_delay_check
     $error("kcf_fair: a window must be complete before the next one starts");
   end
@@ -451,7 +451,6 @@ module kcf_fair #(
 
   a_request_not_commit :
   assert property (@(posedge clk) disable iff (!rst_n) update_request |-> !commit_open);
-
 `endif
 
 endmodule

@@ -48,7 +48,6 @@ module kcf_fair_loop #(
   localparam int unsigned CARRIERS = CFG.carriers;
   localparam int unsigned CAR_W = $clog2(CARRIERS);
   localparam int unsigned COUNT_W = CAR_W + 1;
-  localparam int unsigned SLOT_BITS = $clog2(CFG.slots);
   localparam int unsigned LOG_IN_W = D_W;
   localparam int unsigned LOG_W = $clog2(LOG_IN_W) + 16;
   // A sum over the carriers stays below 2^26 in magnitude, so the sums take
@@ -100,20 +99,6 @@ module kcf_fair_loop #(
     LOOP_DONE
   } phase_e;
 
-  typedef enum logic [3:0] {
-    OPD_INJECTED,
-    OPD_BEATS,
-    OPD_SPLIT,
-    OPD_WEIGHT,
-    OPD_ENERGY,
-    OPD_POWER,
-    OPD_BUDGET,
-    OPD_BUDGET_OLD,
-    OPD_ENERGY_OLD,
-    OPD_BUDGET_NEW,
-    OPD_ENERGY_NEW
-  } operand_e;
-
   // Coefficients of a log result for the two accumulators
   typedef enum logic [2:0] {
     COEF_ZERO,
@@ -124,7 +109,7 @@ module kcf_fair_loop #(
   } coef_e;
 
   typedef struct packed {
-    operand_e operand;
+    kcf_operand_e operand;
     coef_e    first;
     coef_e    second;
   } op_t;
@@ -209,55 +194,6 @@ module kcf_fair_loop #(
     raised = (value < CLAMP_W'(low)) ? CLAMP_W'(low) : value;
     return (raised > CLAMP_W'(high)) ? high : LOGW_W'(raised);
   endfunction
-
-  function automatic logic [COUNT_W-1:0] count_of(logic [CARRIERS-1:0] mask);
-    logic [COUNT_W-1:0] count;
-    count = '0;
-    for (int k = 0; k < CARRIERS; k++) begin
-      count = count + COUNT_W'(mask[k]);
-    end
-    return count;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Carrier sets, fixed at the start
-  // ---------------------------------------------------------------------------
-
-  logic [CARRIERS-1:0][ENERGY_W-1:0] energy_old;
-  logic [CARRIERS-1:0][ENERGY_W-1:0] energy_new;
-  logic [CARRIERS-1:0]               measured_d;
-  logic [CARRIERS-1:0]               used_d;
-  logic [CARRIERS-1:0]               seedable_d;
-  logic [CARRIERS-1:0]               retained_d;
-  logic [CARRIERS-1:0]               known_d;
-  logic [CARRIERS-1:0]               seeded_d;
-  logic [CARRIERS-1:0]               active_d;
-  logic [CARRIERS-1:0]               committed_d;
-
-  always_comb begin
-    for (int k = 0; k < CARRIERS; k++) begin
-      active_d[k] = table_active[k].enable;
-      committed_d[k] = table_shadow[k].enable;
-      energy_old[k] = slot_energy[table_active[k].slot[SLOT_BITS-1:0]];
-      energy_new[k] = slot_energy[table_shadow[k].slot[SLOT_BITS-1:0]];
-
-      measured_d[k] = rec_enable[k] && rec_weight[k] != '0 && rec_energy[k] != '0 && power[k] != '0
-                   && rec_split != '0;
-      used_d[k] = start_commit
-                ? table_active[k].enable && table_active[k].budget != '0 && energy_old[k] != '0
-                  && power[k] != '0
-                : measured_d[k] && table_active[k].enable && rec_budget[k] != '0;
-
-      retained_d[k] = table_active[k].enable && table_shadow[k].enable;
-      known_d[k] = table_active[k].budget != '0 && energy_old[k] != '0
-                && table_shadow[k].budget != '0 && energy_new[k] != '0;
-      seedable_d[k] = table_shadow[k].enable && !table_active[k].enable
-                   && table_shadow[k].budget != '0 && energy_new[k] != '0 && power[k] != '0;
-    end
-    seeded_d = (used_d != '0) ? seedable_d : '0;
-  end
-
-  assign update_full = !commit_open && (count_of(used_d) >= COUNT_W'(2));
 
   // ---------------------------------------------------------------------------
   // Sequencing
@@ -375,82 +311,71 @@ module kcf_fair_loop #(
   assign done = (phase_q == LOOP_DONE);
 
   // ---------------------------------------------------------------------------
-  // Window record
-  // ---------------------------------------------------------------------------
-
-  // The record is held for the whole update, because the next window can end
-  // and replace its source while the update still runs.
-  logic [     D_W-1:0]               injected_q;
-  logic [   LEN_W-1:0]               beats_q;
-  logic [ SPLIT_W-1:0]               split_q;
-  logic [CARRIERS-1:0][WEIGHT_W-1:0] weight_q;
-  logic [CARRIERS-1:0][ENERGY_W-1:0] energy_q;
-  logic [CARRIERS-1:0][BUDGET_W-1:0] budget_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      injected_q <= '0;
-      beats_q    <= '0;
-      split_q    <= '0;
-      weight_q   <= '0;
-      energy_q   <= '0;
-      budget_q   <= '0;
-    end else if (start_update) begin
-      injected_q <= injected;
-      beats_q    <= beats;
-      split_q    <= rec_split;
-      weight_q   <= rec_weight;
-      energy_q   <= rec_energy;
-      budget_q   <= rec_budget;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Logarithm and divider
   // ---------------------------------------------------------------------------
 
-  logic         [CARRIERS-1:0][PWR_W-1:0] power_q;
-  kcf_fairctl_t                           fairctl_q;
-  coef_e                                  first_coef;
-  coef_e                                  second_coef;
-  operand_e                               log_operand_sel;
-  logic         [LOG_IN_W-1:0]            log_operand;
-  logic         [   LOG_W-1:0]            log_result;
-  logic                                   log_busy;
-  logic                                   log_start;
+  kcf_fairctl_t                fairctl_q;
+  logic         [CARRIERS-1:0] measured_d;
+  logic         [CARRIERS-1:0] used_d;
+  logic         [CARRIERS-1:0] active_d;
+  logic         [CARRIERS-1:0] committed_d;
+  logic         [CARRIERS-1:0] retained_d;
+  logic         [CARRIERS-1:0] known_d;
+  logic         [CARRIERS-1:0] placed_d;
+  logic         [ COUNT_W-1:0] used_count_d;
+  logic         [ COUNT_W-1:0] active_count_d;
+  logic         [ COUNT_W-1:0] placed_count_d;
+  coef_e                       first_coef;
+  coef_e                       second_coef;
+  kcf_operand_e                log_operand;
+  logic         [   LOG_W-1:0] log_result;
+  logic                        log_busy;
+  logic                        log_start;
 
   assign first_coef = op_of(phase_q, op_q).first;
   assign second_coef = op_of(phase_q, op_q).second;
-  assign log_operand_sel = op_of(phase_q, (cyc_q == '0) ? op_q : op_q + 1'b1).operand;
+  assign log_operand = op_of(phase_q, (cyc_q == '0) ? op_q : op_q + 1'b1).operand;
   assign log_start = log_phase && !wrap
                    && ((cyc_q == '0 && op_q == '0) || (op_last_cycle && op_q + 1'b1 < ops));
 
-  always_comb begin
-    unique case (log_operand_sel)
-      OPD_INJECTED:   log_operand = injected_q;
-      OPD_BEATS:      log_operand = LOG_IN_W'(beats_q);
-      OPD_SPLIT:      log_operand = LOG_IN_W'(split_q);
-      OPD_WEIGHT:     log_operand = LOG_IN_W'(weight_q[carrier_q]);
-      OPD_ENERGY:     log_operand = LOG_IN_W'(energy_q[carrier_q]);
-      OPD_POWER:      log_operand = LOG_IN_W'(power_q[carrier_q]);
-      OPD_BUDGET:     log_operand = LOG_IN_W'(budget_q[carrier_q]);
-      OPD_BUDGET_OLD: log_operand = LOG_IN_W'(table_active[carrier_q].budget);
-      OPD_ENERGY_OLD: log_operand = LOG_IN_W'(energy_old[carrier_q]);
-      OPD_BUDGET_NEW: log_operand = LOG_IN_W'(table_shadow[carrier_q].budget);
-      default:        log_operand = LOG_IN_W'(energy_new[carrier_q]);
-    endcase
-  end
-
-  kcf_fair_log #(
-      .CFG (CFG),
-      .IN_W(LOG_IN_W)
-  ) u_log (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (log_start),
-      .operand(log_operand),
-      .result (log_result),
-      .busy   (log_busy)
+  kcf_fair_operand #(
+      .CFG    (CFG),
+      .D_W    (D_W),
+      .LEN_W  (LEN_W),
+      .SPLIT_W(SPLIT_W)
+  ) u_operand (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_update(start_update),
+      .start_commit(start_commit),
+      .injected    (injected),
+      .beats       (beats),
+      .rec_enable  (rec_enable),
+      .rec_weight  (rec_weight),
+      .rec_energy  (rec_energy),
+      .rec_budget  (rec_budget),
+      .rec_split   (rec_split),
+      .power       (power),
+      .table_active(table_active),
+      .table_shadow(table_shadow),
+      .slot_energy (slot_energy),
+      .commit_open (commit_open),
+      .measured    (measured_d),
+      .used        (used_d),
+      .active      (active_d),
+      .committed   (committed_d),
+      .retained    (retained_d),
+      .known       (known_d),
+      .placed      (placed_d),
+      .used_count  (used_count_d),
+      .active_count(active_count_d),
+      .placed_count(placed_count_d),
+      .update_full (update_full),
+      .log_start   (log_start),
+      .operand     (log_operand),
+      .carrier     (carrier_q),
+      .result      (log_result),
+      .busy        (log_busy)
   );
 
   logic                    div_start;
@@ -548,7 +473,6 @@ module kcf_fair_loop #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      power_q        <= '0;
       fairctl_q      <= '0;
       commit_q       <= 1'b0;
       full_q         <= 1'b0;
@@ -586,7 +510,6 @@ module kcf_fair_loop #(
       trial_q        <= '0;
       clamped_q      <= '0;
     end else if (start_commit || start_update) begin
-      power_q        <= power;
       fairctl_q      <= fairctl;
       commit_q       <= start_commit;
       full_q         <= !start_commit && update_full;
@@ -596,10 +519,10 @@ module kcf_fair_loop #(
       committed_q    <= committed_d;
       retained_q     <= retained_d;
       known_q        <= known_d;
-      placed_q       <= retained_d | seeded_d;
-      used_count_q   <= count_of(used_d);
-      active_count_q <= count_of(active_d);
-      placed_count_q <= count_of(retained_d | seeded_d);
+      placed_q       <= placed_d;
+      used_count_q   <= used_count_d;
+      active_count_q <= active_count_d;
+      placed_count_q <= placed_count_d;
       logw_q         <= logw;
       acc_first_q    <= '0;
       acc_second_q   <= '0;

@@ -28,6 +28,7 @@ rtl/kcf_fair_log.sv
 rtl/kcf_fair_div.sv
 rtl/kcf_fair_acc.sv
 rtl/kcf_fair_split.sv
+rtl/kcf_fair_operand.sv
 rtl/kcf_fair_loop.sv
 rtl/kcf_fair_math.sv
 rtl/kcf_fair.sv
