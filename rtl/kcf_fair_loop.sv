@@ -4,20 +4,22 @@
 // =============================================================================
 
 module kcf_fair_loop #(
-    parameter kcf_pkg::kcf_cfg_t CFG   = kcf_pkg::KCF_CFG,
-    parameter int unsigned       S_W   = 48,
-    parameter int unsigned       LEN_W = 24
+    parameter kcf_pkg::kcf_cfg_t CFG     = kcf_pkg::KCF_CFG,
+    parameter int unsigned       D_W     = 58,
+    parameter int unsigned       LEN_W   = 24,
+    parameter int unsigned       SPLIT_W = 44
 ) (
     input  logic                                                            clk,
     input  logic                                                            rst_n,
     input  logic                                                            start_update,
     input  logic                                                            start_commit,
-    input  logic                  [         S_W-1:0]                        correction,
+    input  logic                  [         D_W-1:0]                        injected,
     input  logic                  [       LEN_W-1:0]                        beats,
     input  logic                  [CFG.carriers-1:0]                        rec_enable,
     input  logic                  [CFG.carriers-1:0][kcf_pkg::WEIGHT_W-1:0] rec_weight,
     input  logic                  [CFG.carriers-1:0][kcf_pkg::ENERGY_W-1:0] rec_energy,
     input  logic                  [CFG.carriers-1:0][kcf_pkg::BUDGET_W-1:0] rec_budget,
+    input  logic                  [     SPLIT_W-1:0]                        rec_split,
     input  logic                  [CFG.carriers-1:0][   kcf_pkg::PWR_W-1:0] power,
     input  kcf_pkg::kcf_carrier_t [CFG.carriers-1:0]                        table_active,
     input  kcf_pkg::kcf_carrier_t [CFG.carriers-1:0]                        table_shadow,
@@ -46,24 +48,33 @@ module kcf_fair_loop #(
   localparam int unsigned CARRIERS = CFG.carriers;
   localparam int unsigned CAR_W = $clog2(CARRIERS);
   localparam int unsigned COUNT_W = CAR_W + 1;
-  localparam int unsigned SLOT_BITS = $clog2(CFG.slots);
-  localparam int unsigned LOG_IN_W = S_W;
+  localparam int unsigned LOG_IN_W = D_W;
   localparam int unsigned LOG_W = $clog2(LOG_IN_W) + 16;
+  // A sum over the carriers stays below 2^26 in magnitude, so the sums take
+  // the width of the log values.
   localparam int unsigned VAL_W = 28;
-  localparam int unsigned SUM_W = 32;
+  localparam int unsigned SUM_W = VAL_W;
+  localparam int unsigned LOW_W = 24;
+  localparam int unsigned HIGH_W = VAL_W - LOW_W;
   localparam int unsigned CLAMP_W = 24;
   localparam int unsigned STEP_E_W = 18;
   localparam int unsigned PRODUCT_W = 36;
   localparam int unsigned MOVE_W = 20;
 
-  // One logarithm per op, and its result is added in the last cycle of the op
+  // One logarithm per op. The logarithm of every op after the first starts in
+  // the last cycle of the op before, so each result is added by the second
+  // last cycle of its op and its carry settles before the op ends.
   localparam int unsigned LOG_LAT = 19;
   localparam int unsigned OP_CYC = LOG_LAT + 1;
+
+  // The divider starts a few cycles into its phase, after the sums have
+  // settled, and delivers in the last cycle of the phase.
   localparam int unsigned DIV_LAT = SUM_W + 3;
-  localparam int unsigned DIV_CYC = DIV_LAT + 1;
+  localparam int unsigned DIV_CYC = 36;
+  localparam int unsigned DIV_START = DIV_CYC - 1 - DIV_LAT;
   localparam int unsigned CYC_W = 6;
 
-  localparam logic signed [VAL_W-1:0] COMMON_OFFSET = VAL_W'((40 + ((CFG.lanes == 2) ? 1 : 0)) << 16);
+  localparam logic signed [VAL_W-1:0] COMMON_OFFSET = VAL_W'((17 + ((CFG.lanes == 2) ? 1 : 0)) << 16);
   localparam logic signed [VAL_W-1:0] BUDGET_OFFSET = VAL_W'(32 << 16);
 
   typedef enum logic [4:0] {
@@ -88,19 +99,6 @@ module kcf_fair_loop #(
     LOOP_DONE
   } phase_e;
 
-  typedef enum logic [3:0] {
-    OPD_CORRECTION,
-    OPD_BEATS,
-    OPD_WEIGHT,
-    OPD_ENERGY,
-    OPD_POWER,
-    OPD_BUDGET,
-    OPD_BUDGET_OLD,
-    OPD_ENERGY_OLD,
-    OPD_BUDGET_NEW,
-    OPD_ENERGY_NEW
-  } operand_e;
-
   // Coefficients of a log result for the two accumulators
   typedef enum logic [2:0] {
     COEF_ZERO,
@@ -111,19 +109,20 @@ module kcf_fair_loop #(
   } coef_e;
 
   typedef struct packed {
-    operand_e operand;
+    kcf_operand_e operand;
     coef_e    first;
     coef_e    second;
   } op_t;
 
   function automatic op_t op_of(phase_e phase, logic [2:0] index);
     op_t op;
-    op = '{operand: OPD_CORRECTION, first: COEF_ZERO, second: COEF_ZERO};
+    op = '{operand: OPD_INJECTED, first: COEF_ZERO, second: COEF_ZERO};
     unique case (phase)
       U_COMMON: begin
         unique case (index)
-          3'd0:    op = '{operand: OPD_CORRECTION, first: COEF_PLUS, second: COEF_ZERO};
-          default: op = '{operand: OPD_BEATS, first: COEF_MINUS, second: COEF_ZERO};
+          3'd0:    op = '{operand: OPD_INJECTED, first: COEF_PLUS, second: COEF_ZERO};
+          3'd1:    op = '{operand: OPD_BEATS, first: COEF_MINUS, second: COEF_ZERO};
+          default: op = '{operand: OPD_SPLIT, first: COEF_MINUS, second: COEF_ZERO};
         endcase
       end
       U_CARRIER: begin
@@ -149,14 +148,42 @@ module kcf_fair_loop #(
     return op;
   endfunction
 
-  function automatic logic signed [VAL_W-1:0] accumulate(logic signed [VAL_W-1:0] sum, coef_e coef,
-                                                         logic [LOG_W-1:0] value);
-    logic signed [VAL_W-1:0] term;
+  // A sum of VAL_W bits whose low part passes its carry to the high part one
+  // cycle later. The value is exact once the carry has settled.
+  typedef struct packed {
+    logic [VAL_W-1:0] value;
+    logic             carry;
+  } split_t;
+
+  function automatic split_t split_add(split_t sum, logic [VAL_W-1:0] term, logic subtract);
+    logic   [VAL_W-1:0] operand;
+    logic   [  LOW_W:0] low_sum;
+    split_t             result;
+    operand = subtract ? ~term : term;
+    low_sum = (LOW_W + 1)'(sum.value[LOW_W-1:0]) + (LOW_W + 1)'(operand[LOW_W-1:0])
+            + (LOW_W + 1)'(subtract);
+    result.value[LOW_W-1:0] = low_sum[LOW_W-1:0];
+    result.value[VAL_W-1:LOW_W] = sum.value[VAL_W-1:LOW_W] + operand[VAL_W-1:LOW_W]
+                                + HIGH_W'(sum.carry);
+    result.carry = low_sum[LOW_W];
+    return result;
+  endfunction
+
+  function automatic split_t split_settle(split_t sum);
+    split_t result;
+    result.value[LOW_W-1:0] = sum.value[LOW_W-1:0];
+    result.value[VAL_W-1:LOW_W] = sum.value[VAL_W-1:LOW_W] + HIGH_W'(sum.carry);
+    result.carry = 1'b0;
+    return result;
+  endfunction
+
+  function automatic split_t accumulate(split_t sum, coef_e coef, logic [LOG_W-1:0] value);
+    logic [VAL_W-1:0] term;
     term = (coef inside {COEF_PLUS2, COEF_MINUS2}) ? VAL_W'(value) << 1 : VAL_W'(value);
     unique case (coef)
-      COEF_PLUS, COEF_PLUS2:   return sum + term;
-      COEF_MINUS, COEF_MINUS2: return sum - term;
-      default:                 return sum;
+      COEF_PLUS, COEF_PLUS2:   return split_add(sum, term, 1'b0);
+      COEF_MINUS, COEF_MINUS2: return split_add(sum, term, 1'b1);
+      default:                 return split_settle(sum);
     endcase
   endfunction
 
@@ -167,54 +194,6 @@ module kcf_fair_loop #(
     raised = (value < CLAMP_W'(low)) ? CLAMP_W'(low) : value;
     return (raised > CLAMP_W'(high)) ? high : LOGW_W'(raised);
   endfunction
-
-  function automatic logic [COUNT_W-1:0] count_of(logic [CARRIERS-1:0] mask);
-    logic [COUNT_W-1:0] count;
-    count = '0;
-    for (int k = 0; k < CARRIERS; k++) begin
-      count = count + COUNT_W'(mask[k]);
-    end
-    return count;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Carrier sets, fixed at the start
-  // ---------------------------------------------------------------------------
-
-  logic [CARRIERS-1:0][ENERGY_W-1:0] energy_old;
-  logic [CARRIERS-1:0][ENERGY_W-1:0] energy_new;
-  logic [CARRIERS-1:0]               measured_d;
-  logic [CARRIERS-1:0]               used_d;
-  logic [CARRIERS-1:0]               seedable_d;
-  logic [CARRIERS-1:0]               retained_d;
-  logic [CARRIERS-1:0]               known_d;
-  logic [CARRIERS-1:0]               seeded_d;
-  logic [CARRIERS-1:0]               active_d;
-  logic [CARRIERS-1:0]               committed_d;
-
-  always_comb begin
-    for (int k = 0; k < CARRIERS; k++) begin
-      active_d[k] = table_active[k].enable;
-      committed_d[k] = table_shadow[k].enable;
-      energy_old[k] = slot_energy[table_active[k].slot[SLOT_BITS-1:0]];
-      energy_new[k] = slot_energy[table_shadow[k].slot[SLOT_BITS-1:0]];
-
-      measured_d[k] = rec_enable[k] && rec_weight[k] != '0 && rec_energy[k] != '0 && power[k] != '0;
-      used_d[k] = start_commit
-                ? table_active[k].enable && table_active[k].budget != '0 && energy_old[k] != '0
-                  && power[k] != '0
-                : measured_d[k] && table_active[k].enable && rec_budget[k] != '0;
-
-      retained_d[k] = table_active[k].enable && table_shadow[k].enable;
-      known_d[k] = table_active[k].budget != '0 && energy_old[k] != '0
-                && table_shadow[k].budget != '0 && energy_new[k] != '0;
-      seedable_d[k] = table_shadow[k].enable && !table_active[k].enable
-                   && table_shadow[k].budget != '0 && energy_new[k] != '0 && power[k] != '0;
-    end
-    seeded_d = (used_d != '0) ? seedable_d : '0;
-  end
-
-  assign update_full = !commit_open && (count_of(used_d) >= COUNT_W'(2));
 
   // ---------------------------------------------------------------------------
   // Sequencing
@@ -234,6 +213,7 @@ module kcf_fair_loop #(
   logic               last_carrier;
   logic               wrap;
   logic               op_last_cycle;
+  logic               op_result;
   logic               phase_end;
   phase_e             next_phase;
 
@@ -241,7 +221,7 @@ module kcf_fair_loop #(
     ops = 3'd0;
     per_carrier = CYC_W'(1);
     unique case (phase_q)
-      U_COMMON: ops = 3'd2;
+      U_COMMON: ops = 3'd3;
       U_CARRIER: ops = 3'd4;
       C_CARRIER: ops = 3'd5;
       U_MOVE: per_carrier = CYC_W'(5);
@@ -260,6 +240,8 @@ module kcf_fair_loop #(
   assign last_carrier = !carrier_phase || (carrier_q == CAR_W'(CARRIERS - 1));
   assign wrap = log_phase && (op_q == ops);
   assign op_last_cycle = log_phase && !wrap && (cyc_q == CYC_W'(OP_CYC - 1));
+  assign op_result = log_phase && !wrap
+                   && (cyc_q == ((op_q == '0) ? CYC_W'(OP_CYC - 1) : CYC_W'(OP_CYC - 2)));
 
   always_comb begin
     if (log_phase) begin
@@ -332,42 +314,68 @@ module kcf_fair_loop #(
   // Logarithm and divider
   // ---------------------------------------------------------------------------
 
-  logic         [CARRIERS-1:0][PWR_W-1:0] power_q;
-  kcf_fairctl_t                           fairctl_q;
-  op_t                                    op;
-  logic         [LOG_IN_W-1:0]            log_operand;
-  logic         [   LOG_W-1:0]            log_result;
-  logic                                   log_busy;
-  logic                                   log_start;
+  kcf_fairctl_t                fairctl_q;
+  logic         [CARRIERS-1:0] measured_d;
+  logic         [CARRIERS-1:0] used_d;
+  logic         [CARRIERS-1:0] active_d;
+  logic         [CARRIERS-1:0] committed_d;
+  logic         [CARRIERS-1:0] retained_d;
+  logic         [CARRIERS-1:0] known_d;
+  logic         [CARRIERS-1:0] placed_d;
+  logic         [ COUNT_W-1:0] used_count_d;
+  logic         [ COUNT_W-1:0] active_count_d;
+  logic         [ COUNT_W-1:0] placed_count_d;
+  coef_e                       first_coef;
+  coef_e                       second_coef;
+  kcf_operand_e                log_operand;
+  logic         [   LOG_W-1:0] log_result;
+  logic                        log_busy;
+  logic                        log_start;
 
-  assign op = op_of(phase_q, op_q);
-  assign log_start = log_phase && !wrap && (cyc_q == '0);
+  assign first_coef = op_of(phase_q, op_q).first;
+  assign second_coef = op_of(phase_q, op_q).second;
+  assign log_operand = op_of(phase_q, (cyc_q == '0) ? op_q : op_q + 1'b1).operand;
+  assign log_start = log_phase && !wrap
+                   && ((cyc_q == '0 && op_q == '0) || (op_last_cycle && op_q + 1'b1 < ops));
 
-  always_comb begin
-    unique case (op.operand)
-      OPD_CORRECTION: log_operand = correction;
-      OPD_BEATS:      log_operand = LOG_IN_W'(beats);
-      OPD_WEIGHT:     log_operand = LOG_IN_W'(rec_weight[carrier_q]);
-      OPD_ENERGY:     log_operand = LOG_IN_W'(rec_energy[carrier_q]);
-      OPD_POWER:      log_operand = LOG_IN_W'(power_q[carrier_q]);
-      OPD_BUDGET:     log_operand = LOG_IN_W'(rec_budget[carrier_q]);
-      OPD_BUDGET_OLD: log_operand = LOG_IN_W'(table_active[carrier_q].budget);
-      OPD_ENERGY_OLD: log_operand = LOG_IN_W'(energy_old[carrier_q]);
-      OPD_BUDGET_NEW: log_operand = LOG_IN_W'(table_shadow[carrier_q].budget);
-      default:        log_operand = LOG_IN_W'(energy_new[carrier_q]);
-    endcase
-  end
-
-  kcf_fair_log #(
-      .CFG (CFG),
-      .IN_W(LOG_IN_W)
-  ) u_log (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (log_start),
-      .operand(log_operand),
-      .result (log_result),
-      .busy   (log_busy)
+  kcf_fair_operand #(
+      .CFG    (CFG),
+      .D_W    (D_W),
+      .LEN_W  (LEN_W),
+      .SPLIT_W(SPLIT_W)
+  ) u_operand (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_update(start_update),
+      .start_commit(start_commit),
+      .injected    (injected),
+      .beats       (beats),
+      .rec_enable  (rec_enable),
+      .rec_weight  (rec_weight),
+      .rec_energy  (rec_energy),
+      .rec_budget  (rec_budget),
+      .rec_split   (rec_split),
+      .power       (power),
+      .table_active(table_active),
+      .table_shadow(table_shadow),
+      .slot_energy (slot_energy),
+      .commit_open (commit_open),
+      .measured    (measured_d),
+      .used        (used_d),
+      .active      (active_d),
+      .committed   (committed_d),
+      .retained    (retained_d),
+      .known       (known_d),
+      .placed      (placed_d),
+      .used_count  (used_count_d),
+      .active_count(active_count_d),
+      .placed_count(placed_count_d),
+      .update_full (update_full),
+      .log_start   (log_start),
+      .operand     (log_operand),
+      .carrier     (carrier_q),
+      .result      (log_result),
+      .busy        (log_busy)
   );
 
   logic                    div_start;
@@ -379,8 +387,8 @@ module kcf_fair_loop #(
   logic                    div_result;
 
   assign div_phase = phase_q inside {U_DIV_MOVE, U_DIV_SHIFT, C_DIV_RESIDUAL, C_DIV_OLD, C_DIV_PLACED};
-  assign div_start = div_phase && (cyc_q == '0);
-  assign div_result = div_phase && (cyc_q == CYC_W'(DIV_LAT));
+  assign div_start = div_phase && (cyc_q == CYC_W'(DIV_START));
+  assign div_result = div_phase && (cyc_q == CYC_W'(DIV_CYC - 1));
 
   kcf_fair_div #(
       .CFG  (CFG),
@@ -416,8 +424,8 @@ module kcf_fair_loop #(
   logic        [ CARRIERS-1:0][ EVM_W-1:0] evm_q;
   logic        [ CARRIERS-1:0][LOGW_W-1:0] logw_q;
 
-  logic signed [    VAL_W-1:0]             acc_first_q;
-  logic signed [    VAL_W-1:0]             acc_second_q;
+  split_t                                  acc_first_q;
+  split_t                                  acc_second_q;
   logic signed [    VAL_W-1:0]             common_q;
   logic signed [    VAL_W-1:0]             high_q;
   logic signed [    VAL_W-1:0]             low_q;
@@ -427,8 +435,8 @@ module kcf_fair_loop #(
   logic signed [ STEP_E_W-1:0]             error_q;
   logic signed [PRODUCT_W-1:0]             product_q;
   logic signed [   MOVE_W-1:0]             rounded_q;
-  logic signed [    SUM_W-1:0]             sum_first_q;
-  logic signed [    SUM_W-1:0]             sum_second_q;
+  split_t                                  sum_first_q;
+  split_t                                  sum_second_q;
   logic signed [    SUM_W-1:0]             quotient_q;
   logic signed [    VAL_W-1:0]             residual_q;
   logic signed [    SUM_W-1:0]             old_mean_q;
@@ -449,12 +457,12 @@ module kcf_fair_loop #(
   assign estimate = work_q >>> 8;
 
   always_comb begin
-    div_numerator   = sum_first_q;
+    div_numerator   = sum_first_q.value;
     div_denominator = {1'b0, used_count_q};
     unique case (phase_q)
-      U_DIV_SHIFT:  div_numerator = sum_first_q - sum_second_q;
+      U_DIV_SHIFT:  div_numerator = sum_first_q.value - sum_second_q.value;
       C_DIV_OLD: begin
-        div_numerator   = sum_second_q;
+        div_numerator   = sum_second_q.value;
         div_denominator = {1'b0, active_count_q};
       end
       C_DIV_PLACED: div_denominator = {1'b0, placed_count_q};
@@ -465,7 +473,6 @@ module kcf_fair_loop #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      power_q        <= '0;
       fairctl_q      <= '0;
       commit_q       <= 1'b0;
       full_q         <= 1'b0;
@@ -503,7 +510,6 @@ module kcf_fair_loop #(
       trial_q        <= '0;
       clamped_q      <= '0;
     end else if (start_commit || start_update) begin
-      power_q        <= power;
       fairctl_q      <= fairctl;
       commit_q       <= start_commit;
       full_q         <= !start_commit && update_full;
@@ -513,10 +519,10 @@ module kcf_fair_loop #(
       committed_q    <= committed_d;
       retained_q     <= retained_d;
       known_q        <= known_d;
-      placed_q       <= retained_d | seeded_d;
-      used_count_q   <= count_of(used_d);
-      active_count_q <= count_of(active_d);
-      placed_count_q <= count_of(retained_d | seeded_d);
+      placed_q       <= placed_d;
+      used_count_q   <= used_count_d;
+      active_count_q <= active_count_d;
+      placed_count_q <= placed_count_d;
       logw_q         <= logw;
       acc_first_q    <= '0;
       acc_second_q   <= '0;
@@ -524,16 +530,21 @@ module kcf_fair_loop #(
       sum_second_q   <= '0;
       range_found_q  <= 1'b0;
     end else begin
+      acc_first_q  <= split_settle(acc_first_q);
+      acc_second_q <= split_settle(acc_second_q);
+      sum_first_q  <= split_settle(sum_first_q);
+      sum_second_q <= split_settle(sum_second_q);
+
       unique case (phase_q)
 
         // Log sums of the estimate and of the placement targets
         U_COMMON, U_CARRIER, C_CARRIER: begin
-          if (op_last_cycle) begin
-            acc_first_q  <= accumulate(acc_first_q, op.first, log_result);
-            acc_second_q <= accumulate(acc_second_q, op.second, log_result);
+          if (op_result) begin
+            acc_first_q  <= accumulate(acc_first_q, first_coef, log_result);
+            acc_second_q <= accumulate(acc_second_q, second_coef, log_result);
           end
           if (phase_q == U_CARRIER && op_q == 3'd3 && cyc_q == '0) begin
-            work_q <= acc_first_q + VAL_W'(128);
+            work_q <= acc_first_q.value + VAL_W'(128);
           end
           if (phase_q == U_CARRIER && op_q == 3'd3 && cyc_q == CYC_W'(1)) begin
             evm_q[carrier_q] <= (estimate > VAL_W'(32767)) ? EVM_W'(32767)
@@ -542,16 +553,16 @@ module kcf_fair_loop #(
           if (wrap) begin
             unique case (phase_q)
               U_COMMON: begin
-                common_q    <= acc_first_q - COMMON_OFFSET;
-                acc_first_q <= acc_first_q - COMMON_OFFSET;
+                common_q    <= acc_first_q.value - COMMON_OFFSET;
+                acc_first_q <= split_t'({acc_first_q.value - COMMON_OFFSET, 1'b0});
               end
               U_CARRIER: begin
-                first_q[carrier_q] <= acc_first_q + BUDGET_OFFSET;
-                acc_first_q        <= common_q;
+                first_q[carrier_q] <= acc_first_q.value + BUDGET_OFFSET;
+                acc_first_q        <= split_t'({common_q, 1'b0});
               end
               default: begin
-                first_q[carrier_q]  <= acc_first_q;
-                second_q[carrier_q] <= acc_second_q;
+                first_q[carrier_q]  <= acc_first_q.value;
+                second_q[carrier_q] <= acc_second_q.value;
                 acc_first_q         <= '0;
                 acc_second_q        <= '0;
               end
@@ -591,7 +602,7 @@ module kcf_fair_loop #(
             default: begin
               if (used_q[carrier_q]) begin
                 second_q[carrier_q] <= -VAL_W'(rounded_q);
-                sum_first_q         <= sum_first_q - SUM_W'(rounded_q);
+                sum_first_q         <= split_add(sum_first_q, SUM_W'(rounded_q), 1'b1);
               end
             end
           endcase
@@ -622,8 +633,8 @@ module kcf_fair_loop #(
             default: begin
               if (used_q[carrier_q]) begin
                 first_q[carrier_q] <= VAL_W'(signed'(clamped_q));
-                sum_first_q        <= sum_first_q + SUM_W'(signed'(logw_q[carrier_q]));
-                sum_second_q       <= sum_second_q + SUM_W'(signed'(clamped_q));
+                sum_first_q <= split_add(sum_first_q, SUM_W'(signed'(logw_q[carrier_q])), 1'b0);
+                sum_second_q <= split_add(sum_second_q, SUM_W'(signed'(clamped_q)), 1'b0);
               end
             end
           endcase
@@ -644,10 +655,10 @@ module kcf_fair_loop #(
             work_q <= scaled_logw - first_q[carrier_q];
           end else begin
             if (used_q[carrier_q]) begin
-              sum_first_q <= sum_first_q + SUM_W'(work_q);
+              sum_first_q <= split_add(sum_first_q, SUM_W'(work_q), 1'b0);
             end
             if (active_q[carrier_q]) begin
-              sum_second_q <= sum_second_q + SUM_W'(scaled_logw);
+              sum_second_q <= split_add(sum_second_q, SUM_W'(scaled_logw), 1'b0);
             end
           end
         end
@@ -665,7 +676,7 @@ module kcf_fair_loop #(
             default: begin
               if (placed_q[carrier_q]) begin
                 first_q[carrier_q] <= work_q;
-                sum_first_q        <= sum_first_q + SUM_W'(work_q);
+                sum_first_q        <= split_add(sum_first_q, SUM_W'(work_q), 1'b0);
               end
             end
           endcase
@@ -711,7 +722,16 @@ module kcf_fair_loop #(
 
 `ifndef SYNTHESIS
   a_log_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) op_last_cycle |-> !log_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) op_result |-> !log_busy);
+
+  a_acc_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrap || (phase_q == U_CARRIER && op_q == 3'd3 && cyc_q == '0)
+    |-> !acc_first_q.carry && !acc_second_q.carry);
+
+  a_sum_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    div_start |-> !sum_first_q.carry && !sum_second_q.carry);
 
   a_div_ready :
   assert property (@(posedge clk) disable iff (!rst_n) div_result |-> !div_busy);
