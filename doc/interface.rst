@@ -146,6 +146,8 @@ Reset returns the block to the following state:
   has built one,
 * every generator is idle, every reservation is released, and the log weights
   are zero,
+* the injected energy and length of the window in progress are cleared, and
+  no update is pending,
 * the pipeline behaves as if every sample before the first beat after reset
   were zero, so no sample, peak or pulse from before the reset reaches the
   output.
@@ -155,8 +157,9 @@ samples back, into the zero samples before the first beat. Those samples are
 never output, but the next iteration sees them as part of its input, exactly
 as it sees any other corrected sample.
 
-The prototype memory and the pulse memories keep their contents through reset,
-but nothing reads them before they have been written after the reset. The block
+The prototype memory, the pulse memories and the input delay line of the
+energy measurement keep their contents through reset, but nothing reads them
+before they have been written after the reset. The block
 has one reset, so there is no reset of one part alone.
 
 Flow control

@@ -15,7 +15,7 @@ Every other carrier has a linear weight of zero. Reset sets every log weight
 and every linear weight to zero.
 
 Once per window the block estimates the EVM that the cancellation pulses gave
-each carrier, moves the log weights so that the ratios of EVM to budget become
+each carrier from the energy that it injected, moves the log weights so that the ratios of EVM to budget become
 equal, normalizes the weights and builds the next pulse from them. A commit
 places the log weights for the committed table and then normalizes them in the
 same way. Every quantity below is an integer. The shift x >> n is arithmetic
@@ -27,20 +27,42 @@ is above it.
 Window measurement
 ==================
 
-Correction sum and length
--------------------------
+Injected energy and length
+--------------------------
 
-Every started pulse carries the squared magnitude of its correction, a 26-bit
-value with LSB 2^-20, tagged with the window of its peak. The correction sum
-S of a window is the sum of these values over all pulses of that window in all
-iterations. It is held in 48 bits and saturates at 2^48 - 1. The length L of a
-window is its number of beats at the pipeline input, saturated at 2^24 - 1.
+The estimate starts from the energy that the block added to the signal, which
+is measured at the ports. The block holds every input beat for the latency N
+of the build in a delay line, so the input samples of a beat are at hand when
+the output beat that carries them leaves. For every output beat and for every
+lane, it forms the difference of the input and output samples per component,
+
+  dI = xI - yI,  dQ = xQ - yQ,
+
+as 17-bit signed integers with LSB 2^-15. The beat energy is the sum over the
+lanes of dI^2 + dQ^2, an unsigned integer of at most 34 bits with LSB 2^-30.
+The injected energy D of a window is the sum of the beat energies of the output
+beats that carry the window's input beats, from its first beat up to the beat
+before the first beat of the next window. It is held in 48 bits and saturates
+at 2^48 - 1. D therefore contains every change that the block made to the
+window's samples, which includes saturation in any iteration and the parts of
+pulses of neighbouring windows that reach up to 127 samples into the window.
+The length L of a window is its number of beats at the pipeline input,
+saturated at 2^24 - 1.
 
 A window ends at the start of the next window. Let t be that window start and
-e the cycle of the enable number D_S after it, with the enable of t counted as
-number 0. S and L of the ended window are complete in cycle e + 3 and known
-from cycle e + 4. Because S is counted in enables, backpressure can delay it
-but never change it.
+e the cycle of the enable number N after it, with the enable of t counted as
+number 0. In enable N the first beat of the next window enters the output
+slice. D and L of the ended window are complete in cycle e + 6 and known from
+cycle e + 7. The energy of an output beat reaches the sum a fixed number of
+cycles after the enable that moves the beat into the output slice, whatever
+the enables after it, so backpressure can delay D but never change it.
+
+The structure assumed by these cycle counts registers the difference in the
+cycle after the enable, then the squares, the sum per lane, the sum over the
+lanes and the running sum, one step per cycle. The running sum is kept as two
+24-bit halves with a registered carry, and the carry still pending when the
+next window's first beat arrives is added into the captured total. Each adder
+wider than 24 bits and each multiply then sits alone in its stage.
 
 A window is measured when its context has a valid bank and its enable bit set.
 Windows that are not measured change no weight, no estimate and no flag of
@@ -53,10 +75,19 @@ Every pass records, for each carrier, the enable bit, the linear weight,
 SLOT_ENERGY of the carrier's slot and the budget. The enable bit, slot and
 budget come from the table that the pass builds from, which is the committed
 table while a commit is pending and the table in force otherwise. The weight
-is CAR_WEIGHT in the cycle in which the pass starts. When S of a measured
-window is taken, the record of the bank that the window used is copied, and
-the update of that window uses the copy. Below, w_k, E_k and B_k are the
-weight, energy and budget of this copy.
+is CAR_WEIGHT in the cycle in which the pass starts. The pass also records the
+split sum
+
+  Q = sum over the carriers k enabled in the record of ((w_k w_k) >> 17) E_k,
+
+an unsigned integer below 2^41 with LSB 2^-33.
+
+When a measured window ends, the record of the bank that it used is copied,
+and the update of that window uses the copy. A bank is never written while a
+window uses it, so the copy holds the weights and energies that the window's
+pulse was built from. This includes the first window of a swap, which is
+measured with the record of the new bank. Below, w_k, E_k, B_k and Q are the
+values of this copy.
 
 Power reports
 =============
@@ -120,16 +151,16 @@ Weight update
 Start and events
 ----------------
 
-The update of a measured window is decided in the first cycle d in which S is
+The update of a measured window is decided in the first cycle d in which D is
 known and the report of the window is decided. In cycle d + 1 one of the
 following events is signalled, and the FLAGS bit is set from cycle d + 2.
 
 * MISSING_REPORT when the report is missing.
-* QUIET_WINDOW when the report is present and S = 0.
+* QUIET_WINDOW when the report is present and D = 0.
 * ZERO_POWER when the report is present and a carrier enabled in the table in
   force has P_k = 0. This event can come with QUIET_WINDOW or with an update.
 
-A missing report or S = 0 holds every estimate and every weight. Otherwise the
+A missing report or D = 0 holds every estimate and every weight. Otherwise the
 update starts in the first cycle u from d + 1 on in which no commit request is
 made and no update, commit or normalization is running. An update that has not
 started when the next window starts is dropped.
@@ -137,21 +168,26 @@ started when the next window starts is dropped.
 Estimate
 --------
 
-An estimate is made for the measured carriers, which are enabled in the record
-and have w_k, E_k and P_k all nonzero. With lambda = 1 in the large build and
-lambda = 0 in the small build, the estimate and the EVM-to-budget ratio of a
-measured carrier are
+The injected energy is shared among the carriers in proportion to w_k^2 E_k,
+which is the part of the composite pulse's energy that lands on carrier k. An
+estimate is made for the measured carriers, which are enabled in the record
+and have w_k, E_k and P_k all nonzero, provided that Q is nonzero. With
+lambda = 1 in the large build and lambda = 0 in the small build, the estimate
+and the EVM-to-budget ratio of a measured carrier are
 
-  X     = lg(S) - lg(L) - 2^16 (40 + lambda),
+  X     = lg(D) - lg(L) - lg(Q) - 2^16 (17 + lambda),
   V_k   = X + 2 lg(w_k) + lg(E_k) - lg(P_k),
   rho_k = V_k - 2 lg(B_k) + 2^16 32.
 
-V_k is log2 of EVM_k^2 = S w_k^2 E_k / (L P_k) with LSB 2^-16, where the
-length is counted in samples and the constants remove the scalings of S, w,
-E, P and the lanes. rho_k is log2 of EVM_k^2 / B_k^2. CAR_EVM of every
+V_k is log2 of EVM_k^2 = D w_k^2 E_k / (L P_k Q) with LSB 2^-16, where the
+length is counted in samples and the constants remove the scalings of D, w,
+E, P, Q and the lanes. rho_k is log2 of EVM_k^2 / B_k^2. CAR_EVM of every
 measured carrier becomes sat16((V_k + 128) >> 8), where sat16 limits to the
 range -32768 to 32767. CAR_EVM of the other carriers is kept. The estimates
 are written even while a commit is pending.
+
+Note that a carrier that reports zero power is not measured but stays in Q,
+because it still receives its share of the injected energy.
 
 Controller
 ----------
@@ -285,14 +321,13 @@ below, with K the number of carriers of the build.
 ============================================  ===========  =====  =====
 Interval                                      Formula      Large  Small
 ============================================  ===========  =====  =====
-Enables from a window start to S, D_S         see below    405    340
-Update start to new CAR_EVM, C_E              42 + 81 K    690    366
-Update start to new weights, C_U              160 + 119 K  1112   636
+Enables from a window start to D, N           latency      480    478
+Update start to new CAR_EVM, C_E              62 + 81 K    710    386
+Update start to new weights, C_U              180 + 119 K  1132   656
 Commit request to new weights, C_N            155 + 136 K  1243   699
 ============================================  ===========  =====  =====
 
-D_S is the number of enables from a beat at the pipeline input to its arrival
-at the correction output of the last iteration.
+N is the latency of the build in beats.
 
 The events of a commit whose CTRL write has its access cycle in cycle a, and of
 an update that starts in cycle u, are given in the table below. For a register
@@ -328,7 +363,7 @@ backpressure, unless a commit intervenes.
 Loop dynamics
 =============
 
-S and L are common to all carriers, so they cancel in rho_k - mid, and the
+D, L and Q are common to all carriers, so they cancel in rho_k - mid, and the
 balance that the loop reaches depends only on the weights, energies, powers
 and budgets. Near that balance rho_k - mid changes by 2 for every unit of log
 weight. The pulse built from the update of window n is first used in window

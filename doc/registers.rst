@@ -113,7 +113,7 @@ Bit    Flag                Set when
 4      SIDEBAND_INDEX      A power report beat had a carrier index beyond the build
 5      SHORT_WINDOW        A marker entered the pipeline fewer than 8192 beats into
                            a window
-6      QUIET_WINDOW        A weight update found no correction energy in its window
+6      QUIET_WINDOW        A weight update found no injected energy in its window
 =====  ==================  =========================================================
 
 Commit
