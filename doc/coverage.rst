@@ -189,9 +189,6 @@ kcf_synth_dp, saturating arms of ``sat16``       None found. The weights of the 
                                                  return.
 kcf_fair, window term of ``term``                Taken by every test with peaks. The arm ends
                                                  in a return, so it reads zero.
-kcf_fair, saturation of the correction sum       A window whose squared corrections add up to
-                                                 2^48, about 2^22 full-size corrections in one
-                                                 window. This is out of reach of simulation.
 kcf_fair, saturation of the window length        A window longer than 2^24 - 1 beats.
 kcf_fair_loop, three arms of ``accumulate``      Taken by every weight update. The arms end in
                                                  a return, so they read zero.

@@ -54,12 +54,12 @@ The cases of the first reading are listed in the table below.
      - ``swap_in_flight`` with the no-mix assertion in kcf_cpg and the
        bit-exact output check
    * - R3
-     - The weight update starts before the correction energy of the window is
+     - The weight update starts before the injected energy of the window is
        complete, so backpressure changes its result.
      - Medium
-     - The energy is complete when the next window's first beat has passed
-       the last iteration's correction unit, and the update waits for it and
-       the power report.
+     - The energy is complete a fixed number of cycles after the next window's
+       first beat has entered the output slice, and the update waits for it
+       and the power report.
      - ``fair_backpressure``
    * - R4
      - Peaks between detection samples are left up to 0.6 dB above the
@@ -188,3 +188,79 @@ The cases of the second reading are listed in the table below.
        published when the next window's first beat leaves the last
        iteration.
      - ``stats_windows`` and ``edge_cycles``
+
+************************
+Injected-energy estimate
+************************
+
+The change of the EVM estimate from the sum of the squared corrections to the
+injected energy at the ports was reviewed in the same way. Its cases are
+listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The estimate no longer follows the sum of squared corrections, and in
+       the four-carrier set the error moves between carriers instead of
+       vanishing (carrier 2 passes with the old sum and fails with the new).
+     - High
+     - The injected energy is kept, because it is the only measurement that
+       gets the total right on band-filling and single carriers. The error
+       left in the four-carrier set is that of the split by w^2 E, which both
+       measurements share, and it stays in the known-issues list with its
+       figures.
+     - ``fairness`` and ``fair_estimate``
+   * - E2
+     - The shares add up to D, so energy in the transition bands of the
+       prototypes is charged to the carriers, most for a single narrow carrier.
+     - Medium
+     - The split keeps the form of the specification, and the bias is stated
+       there with its measured size.
+     - ``fair_estimate`` with single 20 MHz and 60 MHz carriers
+   * - E3
+     - A 48-bit D saturates within windows that L still counts.
+     - Low
+     - D is 58 bits, which cannot overflow within 2^24 - 1 beats, and the
+       logarithm takes 58-bit inputs.
+     - ``injected_saturation`` of the model tests
+   * - E4
+     - A marker that starts no window would close D at the output.
+     - Low
+     - The window of an output beat comes from the window context that the
+       beat carries through the pipeline, not from the output marker.
+     - ``injected_saturation`` of the model tests (short marker)
+   * - E5
+     - A test that recomputes D from the block's output cannot catch a fault
+       that corrupts that output.
+     - Low
+     - Expected values of D come from the model's output and the test's own
+       input, and the output is checked bit for bit in the same runs.
+     - ``injected_saturation`` of the model tests
+   * - E6
+     - The after-swap estimate check had no named carrier set.
+     - Low
+     - Three 60 MHz carriers of equal power and budget, one of which moves at
+       the swap, so that the split of D is exercised across the record copy
+       without the split error of unequal carriers.
+     - ``fair_estimate``
+   * - E7
+     - A model ahead of the block fails the weight-loop tests, and pulses of
+       neighbouring windows make D of a quiet window nonzero.
+     - Low
+     - The model, the tests and the block change together, and the quiet
+       window of ``fair_corners`` keeps peaks of its neighbours more than a
+       pulse length from its edges.
+     - ``fair_corners``, ``unit_fair``
+   * - E8
+     - Other documents still describe the correction energy.
+     - Low
+     - The correction unit no longer delivers a squared magnitude, and the
+       documents describe the injected energy.
+     - Review of the documents

@@ -8,8 +8,8 @@ Correction pipeline
 ===================
 
 Each iteration has one correction pipeline. It takes at most one accepted
-peak per beat and delivers the generator start and the squared magnitude of
-its correction exactly 40 beats later, whatever the input values. The
+peak per beat and delivers the generator start with its correction exactly
+40 beats later, whatever the input values. The
 generator index, pulse bank, lane position and window marker of the peak pass
 through unchanged. The pipeline advances only on the pipeline enable, so
 backpressure never changes a result.
@@ -67,7 +67,7 @@ The squared magnitudes are kept at full precision::
   A  = |a|
 
 The energies are at most 2^35, so \|a\| <= 2^35 and \|D\| <= 2^36. When E1 = 0
-the correction is zero (c_i = c_q = 0 and csq = 0), and the remaining steps
+the correction is zero (c_i = c_q = 0), and the remaining steps
 do not apply.
 
 Reciprocal square root of E1
@@ -155,20 +155,18 @@ difference, limited to zero::
 
 G is the gain g in units of 2^-26.
 
-Correction and squared magnitude
---------------------------------
+Correction
+----------
 
-The correction is rounded to LSB 2^-16 and saturated symmetrically, and its
-squared magnitude for the fairness loop is formed from the saturated
-values::
+The correction is rounded to LSB 2^-16 and saturated symmetrically::
 
   c_i = sat((Ic * G + 2^24) >> 25)
   c_q = sat((Qc * G + 2^24) >> 25)
-  csq = (c_i^2 + c_q^2) >> 12
 
 where sat limits its argument to the range -(2^18 - 1) to 2^18 - 1. Note
-that -2^18 never occurs, so \|c_i\| and \|c_q\| fit in 18 bits. csq is an
-unsigned 26-bit number with LSB 2^-20.
+that -2^18 never occurs, so \|c_i\| and \|c_q\| fit in 18 bits. The weight
+loop measures the injected energy at the ports and takes nothing from this
+unit.
 
 Intermediate ranges
 -------------------

@@ -42,12 +42,18 @@ as 17-bit signed integers with LSB 2^-15. The beat energy is the sum over the
 lanes of dI^2 + dQ^2, an unsigned integer of at most 34 bits with LSB 2^-30.
 The injected energy D of a window is the sum of the beat energies of the output
 beats that carry the window's input beats, from its first beat up to the beat
-before the first beat of the next window. It is held in 48 bits and saturates
-at 2^48 - 1. D therefore contains every change that the block made to the
-window's samples, which includes saturation in any iteration and the parts of
-pulses of neighbouring windows that reach up to 127 samples into the window.
-The length L of a window is its number of beats at the pipeline input,
-saturated at 2^24 - 1.
+before the first beat of the next window. It is held in 58 bits, which cannot
+overflow within the 2^24 - 1 beats that L can count. D therefore contains
+every change that the block made to the window's samples, which includes
+saturation in any iteration and the parts of pulses of neighbouring windows
+that reach up to 127 samples into the window. The length L of a window is its
+number of beats at the pipeline input, saturated at 2^24 - 1.
+
+The windows of the output beats are the windows that the block started, so a
+marker that starts no window (a short window) neither ends D nor starts a new
+one, even though it is copied to ``m_axis_tuser``. The block therefore takes
+the window of an output beat from the window context that the beat carries
+through the pipeline, not from the marker at the output.
 
 A window ends at the start of the next window. Let t be that window start and
 e the cycle of the enable number N after it, with the enable of t counted as
@@ -59,10 +65,12 @@ the enables after it, so backpressure can delay D but never change it.
 
 The structure assumed by these cycle counts registers the difference in the
 cycle after the enable, then the squares, the sum per lane, the sum over the
-lanes and the running sum, one step per cycle. The running sum is kept as two
-24-bit halves with a registered carry, and the carry still pending when the
-next window's first beat arrives is added into the captured total. Each adder
-wider than 24 bits and each multiply then sits alone in its stage.
+lanes and the running sum, one step per cycle. The running sum is kept as
+parts of 24, 24 and 10 bits with a registered carry between neighbouring
+parts. When the next window's first beat reaches the running sum, the parts
+and the carries still pending are captured, and the captured total is formed
+in the next cycle by one adder that sits alone in its stage. Each adder wider
+than 24 bits and each multiply then sits alone in its stage.
 
 A window is measured when its context has a valid bank and its enable bit set.
 Windows that are not measured change no weight, no estimate and no flag of
@@ -82,12 +90,12 @@ split sum
 
 an unsigned integer below 2^41 with LSB 2^-33.
 
-When a measured window ends, the record of the bank that it used is copied,
-and the update of that window uses the copy. A bank is never written while a
-window uses it, so the copy holds the weights and energies that the window's
-pulse was built from. This includes the first window of a swap, which is
-measured with the record of the new bank. Below, w_k, E_k, B_k and Q are the
-values of this copy.
+When a window ends, the record of the bank that it used is copied, and the
+update of that window takes the copy, with D and L, when it starts. A bank is
+never written while a window uses it, so the copy holds the weights and
+energies that the window's pulse was built from. This includes the first
+window of a swap, which is measured with the record of the new bank. Below,
+w_k, E_k, B_k and Q are the values of this copy.
 
 Power reports
 =============
@@ -131,7 +139,7 @@ whether or not that window has a valid bank and is measured.
 Logarithm
 =========
 
-The base-2 logarithm lg(x) of an unsigned integer x of up to 48 bits has LSB
+The base-2 logarithm lg(x) of an unsigned integer x of up to 58 bits has LSB
 2^-16 and is computed as follows.
 
 1. n is the position of the most significant one of x, and lg(0) = 0.
@@ -188,6 +196,14 @@ are written even while a commit is pending.
 
 Note that a carrier that reports zero power is not measured but stays in Q,
 because it still receives its share of the injected energy.
+
+D also holds the energy that the pulses put between and beside the carriers,
+in the transition bands of the prototypes, and the shares add up to D, so
+that energy is charged to the carriers. The estimate is therefore high by the
+ratio of the whole to the in-band energy of the pulse. With one carrier the
+ratio is that of its prototype. The fair_estimate test on the model alone
+(``+estimate=4``) measures it at 0.08 dB for a 60 MHz carrier and 0.28 dB for
+a 20 MHz carrier in the large build.
 
 Controller
 ----------
@@ -390,7 +406,6 @@ where beta = B / (2 Fs) and sinc(x) = sin(pi x) / (pi x). This is half of the
 energy of the prototype at twice the sample rate within the band from -B/2 to
 B/2, which is the part of a pulse that lands on the carrier's subcarriers. The
 block uses the register value as written. With beta = 1 the sum gives the whole
-energy of one phase instead, which makes the estimate of a narrow carrier high
-by the ratio of whole to in-band energy (about 0.3 dB for a 20 MHz carrier in
-the large build) and biases the balance between carriers of different widths
-by the same ratio.
+energy of one phase instead, which shifts both the split of D and the balance
+between carriers of different widths by the ratio of whole to in-band energy
+(about 0.3 dB for a 20 MHz carrier in the large build).
