@@ -137,6 +137,22 @@ its start and reads nothing else until its last tap.
 Control path
 *************
 
+The EVM estimate starts from the energy that the block injected, measured at
+the ports. A delay line of N beats on one-read-one-write register files holds
+the input beside the sample path, and each output beat is subtracted from the
+input beat it carries. The squared difference is summed per window, using the
+window parity that the beat carries, in three parts with registered carries so
+that no adder in the loop is wider than 24 bits. This measurement was chosen
+over two others compared on the model. A sum of the squared corrections, with
+or without the cross terms of starts at the same position in successive
+iterations, misses the overlap of pulses at nearby positions and reads 0.1 to
+0.9 dB low. Carrying the running correction through every iteration's delay
+line gets the total right but needs about as many register-file bits spread
+over every iteration, changes every kcf_cancel, and misses saturation. The
+measurement at the ports does not depend on how the corrections are computed,
+so changes to the cancellation algorithm leave it valid. The sum is split over
+the carriers by w^2 E of the bank record that the window used.
+
 A commit or a weight update first normalizes the log weights into linear
 weights in kcf_fair, which takes a fixed number of cycles. kcf_synth then makes
 one pass over the prototype words, with one carrier term per cycle. Each word
@@ -155,14 +171,16 @@ Memories
 **********
 
 The memories of the large build are listed in the table below. The small
-build has the same kinds with 48 pulse memories, two delay-line register files
-and an 8-slot prototype memory.
+build has the same kinds with 48 pulse memories, two delay-line register files,
+two register files for the input delay of the energy measurement and an 8-slot
+prototype memory.
 
 ========================  =====  ===============  ==========================
 Memory                    Count  Size             Wrapper
 ========================  =====  ===============  ==========================
 Pulse taps                96     256 x 32         kcf_ram_1p
 Delay line                6      128 x 64         kcf_ram_1r1w
+Input delay, energy       4      128 x 64         kcf_ram_1r1w
 Prototype                 1      2048 x 32        kcf_ram_1p
 ========================  =====  ===============  ==========================
 
@@ -174,4 +192,6 @@ One asynchronous reset is released synchronously by kcf_rst_sync. Every
 control register is reset. The interpolator and power histories of kcf_detect
 are reset to zero, which implements the zero samples before the first beat.
 The delay line memories are not reset, and the output slice is masked until
-input beat 0 reaches it, so no unwritten word is ever output.
+input beat 0 reaches it, so no unwritten word is ever output. The input delay
+of the energy measurement is read only for output beats, so it is never read
+before it is written either.

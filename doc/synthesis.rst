@@ -111,7 +111,9 @@ Delay lines       kcf_delay    128 x 64         fakeregfile_128x64  6      2
 ================  ===========  ===============  ==================  =====  =====
 
 The large build thus has 104 one-port macros and 6 register files, and the
-small build 52 and 2. Eight 256 x 32 macros hold the prototype memory of the
+small build 52 and 2. The input delay of the injected-energy measurement adds
+4 register files to the large build and 2 to the small. It is not in the
+netlists that these figures come from. Eight 256 x 32 macros hold the prototype memory of the
 large build in 2,752 um2, against 3,354 um2 for one 2048 x 39 macro. The only
 arrays left in flops are the two 152-bit accumulators of the pulse synthesis
 datapath.
