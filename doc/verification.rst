@@ -79,7 +79,15 @@ fair_swap          EVM-to-budget spread per window after a move and a budget cha
 fair_corners       Quiet window, zero power, missing report, new and single carriers
 fair_drift         Mean log weight of the carriers in use through power steps
 proto_release      Prototype slot released once a moved carrier's table is in force
+fair_estimate      EVM estimate against measured EVM: band-filling, single carriers
+                   of 60 and 20 MHz, and a carrier moved at a swap
 =================  ==============================================================
+
+The model tests (``make -C dv/model check``) include ``injected_saturation``,
+which checks the injected energy of every window against the sum of the
+squared input-output differences computed by the test from its own input and
+the model's output, with saturated samples at a window edge and a marker that
+starts no window.
 
 ************
 Cover points
@@ -100,6 +108,9 @@ Dropped peak with every generator busy               burst
 Generator reused on the first free beat              burst
 Start in each lane and phase                         random
 Saturation in cancellation                           full_scale
+Saturation counted in the injected energy            injected_saturation (model)
+Marker inside a measured window                      injected_saturation (model)
+Window after a swap split by the new bank record     fair_estimate, fairness
 Window start with a complete pulse                   smoke, swap_in_flight
 Window start with a build in progress                swap_in_flight
 Commit with no enabled carrier                       regs
@@ -120,6 +131,11 @@ leaves to the test.
 * The fairness tests use windows of one OFDM symbol, 16384 beats in both
   builds, so that every window's EVM is measured on whole symbols. The other
   weight-loop tests use the minimum window of 8192 beats.
+* fairness and fair_estimate compare the estimate of every window from the
+  third on with the EVM measured on that window's symbol, for every enabled
+  carrier. With ``+estimate=N`` both run the reference model alone on N seeds
+  from the test's seed, without the block, and report the mean and the worst
+  error per carrier. The figures of the known-issues list come from that mode.
 * PAPR is the 1e-4 point of the CCDF of the instantaneous power of the
   4x-interpolated output over its mean power, and it is compared with the
   threshold, which is set 7 dB above the RMS of the input. Cancellation lowers

@@ -92,9 +92,9 @@ Latencies::Latencies(const Config& config) {
   const int busy = config.pulse_beats + config.lanes - 1;
   hold = excess + cpg + busy + 2;
   normalize = 155 + 136 * config.carriers;
-  estimate = 42 + 81 * config.carriers;
-  update = 160 + 119 * config.carriers;
-  measure = (config.iterations - 1) * iteration + detect + alloc + excess;
+  estimate = 62 + 81 * config.carriers;
+  update = 180 + 119 * config.carriers;
+  measure = config.latency;
 }
 
 // =============================================================================
@@ -163,7 +163,6 @@ void ModelState::clear(uint64_t cycle) {
   next_update = 0;
   next_decide = 0;
   engine_free = 0;
-  pass_starts.clear();
   evm_now.assign(carriers, 0);
   placement_inputs = PlacementInputs{};
   lambda = config.lanes == 2 ? 1 : 0;
@@ -211,6 +210,9 @@ void ModelState::clear(uint64_t cycle) {
   outputs.clear();
   output_beats = 0;
   samples_pushed = 0;
+  held_input.clear();
+  measured_beats = 0;
+  energy_window = 0;
   out_lanes.clear();
   out_ideal.clear();
 }
@@ -546,22 +548,11 @@ void ModelState::abandon_build(uint64_t cycle) {
   record.center = pass_result->pulse.taps[0][127];
   build_log.push_back(record);
   drop_events(kPassReady, cycle);
-  drop_pass_starts(cycle);
   pass_wanted = false;
   pass_commit = false;
   pass_event = false;
   pass_free_known = false;
   pass_result.reset();
-}
-
-void ModelState::drop_pass_starts(uint64_t cycle) {
-  std::vector<PassStart> kept;
-  for (PassStart start : pass_starts) {
-    if (start.result == pass_result && start.low >= cycle) continue;
-    if (start.result == pass_result && start.high >= cycle) start.maybe = true;
-    kept.push_back(start);
-  }
-  pass_starts.swap(kept);
 }
 
 // STATUS.BUILDING in a cycle, from the cycle after the request or the update
@@ -641,12 +632,6 @@ void ModelState::time_pass() {
     const uint64_t value = pass_ready_high();
     return value == kNever ? kNever : value + 1;
   });
-
-  // The pass writes the record of its bank in its first cycle
-  if (pass_starts.size() > 8) pass_starts.erase(pass_starts.begin());
-  const uint64_t length = 510ull * count_enabled(pass_result->table) + kPassTail - 1;
-  pass_starts.push_back(PassStart{pass_result->bank, low - length,
-                                  high == kNever ? kNever : high - length, pass_result, false});
 }
 
 void ModelState::settle(uint64_t cycle) {
@@ -730,7 +715,6 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
     } else if (building_at(start)) {
       // The pass starts over once its weights are ready and the bank is free
       overrun = true;
-      drop_pass_starts(start + 1);
       pass_earliest = std::max(pass_earliest, start + 1);
       const std::function<uint64_t()> earlier = pass_earliest_high;
       pass_earliest_high = [earlier, start]() {
@@ -1164,7 +1148,9 @@ void ModelState::push_samples(const Sample* samples, bool marker, uint64_t cycle
     const int64_t n = samples_pushed++;
     store_input(first, n, samples[lane], std::complex<double>(samples[lane].i, samples[lane].q));
   }
+  held_input.push_back({samples[0], config.lanes == 2 ? samples[1] : Sample{0, 0}});
   run_paths();
+  measure_output();
 }
 
 // =============================================================================

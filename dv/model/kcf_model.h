@@ -135,6 +135,7 @@ struct WindowRecord {
   uint32_t residual;
   uint64_t csq_sum;       // S, sum of |c|^2 over every start of the window
   bool published;
+  uint64_t injected;      // D, sum of |x - y|^2 over the window's output beats
 };
 
 // One weight update of the carrier-weight loop, or the placement of a commit
@@ -157,6 +158,8 @@ struct UpdateRecord {
   std::vector<uint32_t> power;  // report used
   std::vector<bool> measured;
   std::vector<int64_t> rho;     // LSB 2^-16, measured carriers only
+  uint64_t injected = 0;        // D, LSB 2^-30
+  uint64_t split = 0;           // Q of the bank record, LSB 2^-33
 };
 
 // One pulse build into a bank
@@ -274,3 +277,7 @@ class Model {
 //    a + 11 + C_N + 510 N with the bank free. An update that only writes its
 //    estimates runs until they show. A commit request in the cycle of a
 //    window start that takes a pulse is a hazard.
+// 9  The estimate uses the injected energy D of the output beats and the
+//    split sum Q of the bank record, copied at the window end. D is known
+//    N + 7 cycles after a window start, and C_E and C_U are 20 cycles
+//    longer. WindowRecord.injected and UpdateRecord.injected and split added.

@@ -14,6 +14,7 @@ namespace {
 constexpr uint64_t kReportSlack = 1024;  // cycles a report may trail its window
 constexpr uint64_t kSumLimit    = (uint64_t{1} << 48) - 1;
 constexpr uint64_t kLengthLimit = (uint64_t{1} << 24) - 1;
+constexpr uint64_t kEnergyKnown = 7;     // D known from e + 7
 
 constexpr uint32_t kMissingReport = 1u << 1;
 constexpr uint32_t kZeroPower     = 1u << 2;
@@ -26,15 +27,41 @@ constexpr uint64_t kHolds     = 1;  // a value held from cycle c is read from c 
 
 uint64_t later(uint64_t cycle, uint64_t delay) { return cycle == kNever ? kNever : cycle + delay; }
 
-bool same_record(const BuildResult& left, const BuildResult& right) {
-  if (left.weight != right.weight || left.energy != right.energy) return false;
-  for (size_t k = 0; k < left.table.size(); ++k) {
-    if (left.table[k].enable != right.table[k].enable ||
-        left.table[k].budget != right.table[k].budget) {
-      return false;
-    }
+// Q of a bank record, LSB 2^-33
+uint64_t split_sum(const BuildResult& record) {
+  uint64_t total = 0;
+  for (size_t k = 0; k < record.table.size(); ++k) {
+    if (!record.table[k].enable) continue;
+    const uint64_t weight = record.weight[k];
+    total += ((weight * weight) >> 17) * record.energy[k];
   }
-  return true;
+  return total;
+}
+
+Estimate estimate_injected(const EstimateInput& input, uint64_t injected, uint64_t split) {
+  const size_t count = input.enable.size();
+  Estimate result;
+  result.measured.assign(count, false);
+  result.v.assign(count, 0);
+  result.rho.assign(count, 0);
+  result.evm.assign(count, 0);
+  if (split == 0) return result;
+
+  const int64_t common = log2_fixed(injected) - log2_fixed(input.length) - log2_fixed(split) -
+                         (int64_t{17 + input.lambda} << 16);
+  for (size_t k = 0; k < count; ++k) {
+    if (!input.enable[k] || input.weight[k] == 0 || input.energy[k] == 0 ||
+        input.power[k] == 0) {
+      continue;
+    }
+    const int64_t v = common + 2 * log2_fixed(input.weight[k]) + log2_fixed(input.energy[k]) -
+                      log2_fixed(input.power[k]);
+    result.measured[k] = true;
+    result.v[k] = v;
+    result.rho[k] = v - 2 * log2_fixed(input.budget[k]) + (int64_t{32} << 16);
+    result.evm[k] = static_cast<int16_t>(std::clamp<int64_t>((v + 128) >> 8, -32768, 32767));
+  }
+  return result;
 }
 
 int count_true(const std::vector<bool>& flags) {
@@ -96,31 +123,43 @@ bool ModelState::measured(const Window& window) const {
   return window.context.bank_valid && window.context.controls.enable;
 }
 
-// S of a window is known four cycles after step D_S of the next window
+// =============================================================================
+// Injected energy
+// =============================================================================
+
+// Every output beat adds |x - y|^2 over its lanes to the window of its input
+// beat. Called after each pass of the sample path, before any output is taken.
+void ModelState::measure_output() {
+  while (measured_beats < output_beats) {
+    const size_t back = static_cast<size_t>(output_beats - measured_beats);
+    const OutputBeat& beat = outputs[outputs.size() - back];
+    const std::array<Sample, 2>& input = held_input.front();
+    uint64_t energy = 0;
+    for (int lane = 0; lane < config.lanes; ++lane) {
+      const int64_t d_i = int64_t{input[lane].i} - beat.samples[lane].i;
+      const int64_t d_q = int64_t{input[lane].q} - beat.samples[lane].q;
+      energy += static_cast<uint64_t>(d_i * d_i + d_q * d_q);
+    }
+    Window& window = windows[window_at(energy_window, measured_beats)];
+    window.record.injected += energy;
+    held_input.pop_front();
+    ++measured_beats;
+  }
+}
+
+// D of a window is known seven cycles after step N of the next window
 uint64_t ModelState::measure_low(size_t index) const {
-  return later(step_low(windows[index].end_beat + latency.measure), 4);
+  return later(step_low(windows[index].end_beat + latency.measure), kEnergyKnown);
 }
 
 uint64_t ModelState::measure_high(size_t index) const {
-  return later(step_high(windows[index].end_beat + latency.measure), 4);
+  return later(step_high(windows[index].end_beat + latency.measure), kEnergyKnown);
 }
 
-// The record of the bank that the window used, as its last pass wrote it
-// before S was taken
+// The record of the bank that the window used, copied at its end. No pass
+// writes a bank while a window uses it.
 std::shared_ptr<const BuildResult> ModelState::bank_record(size_t index) {
-  const Window& window = windows[index];
-  std::shared_ptr<const BuildResult> record = window.context.build;
-  const uint64_t taken_low = measure_low(index) - 1;
-  const uint64_t taken_high = later(measure_high(index), 0);
-  for (const PassStart& start : pass_starts) {
-    if (start.bank != window.context.bank || start.low <= window.start) continue;
-    if (start.high != kNever && start.high < taken_low && !start.maybe) {
-      record = start.result;
-    } else if (start.low <= taken_high && !same_record(*start.result, *record)) {
-      hazard(measure_low(index), "a pass rewrites a bank record as S is taken");
-    }
-  }
-  return record;
+  return windows[index].context.build;
 }
 
 // Cycle d of the decision of an ended window as far as it is known now. A
@@ -145,9 +184,11 @@ void ModelState::decide_window(size_t index, uint64_t decide) {
   // Events of the decision
   const bool has_report = window.has_report;
   const uint64_t sum = std::min<uint64_t>(window.record.csq_sum, kSumLimit);
+  const uint64_t injected = window.record.injected;
+  if (measured_beats < window.end_beat) hazard(decide, "injected energy incomplete at the decision");
   uint32_t flags = 0;
   if (!has_report) flags |= kMissingReport;
-  if (has_report && sum == 0) flags |= kQuietWindow;
+  if (has_report && injected == 0) flags |= kQuietWindow;
   if (has_report) {
     const std::vector<CarrierEntry>& in_force = windows.back().context.table;
     for (int k = 0; k < config.carriers; ++k) {
@@ -174,13 +215,15 @@ void ModelState::decide_window(size_t index, uint64_t decide) {
   UpdateRecord record{};
   record.measured_window = index;
   record.commit = false;
-  record.held = !has_report || sum == 0;
+  record.held = !has_report || injected == 0;
   record.flags = flags;
   record.evm = current_evm();
   record.logw = log_weight;
   record.weight = weight;
   record.decide_cycle = decide;
   record.csq_sum = sum;
+  record.injected = injected;
+  if (window.context.build) record.split = split_sum(*window.context.build);
   record.length = std::min<uint64_t>(
       static_cast<uint64_t>(window.end_beat - std::max<int64_t>(window.record.first_beat, 0)),
       kLengthLimit);
@@ -233,7 +276,7 @@ void ModelState::start_update(Update& update, uint64_t cycle) {
     input.budget.push_back(record->table[k].budget);
   }
   update.input = input;
-  update.result = estimate(input);
+  update.result = estimate_injected(input, log.injected, log.split);
 
   // Controller over the carriers in use
   const std::vector<CarrierEntry>& in_force = windows.back().context.table;

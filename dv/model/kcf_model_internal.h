@@ -38,7 +38,7 @@ struct Latencies {
   int normalize;  // C_N in cycles
   int estimate;   // C_E
   int update;     // C_U
-  int measure;    // D_S in pipeline steps
+  int measure;    // N, enables from a window start to the closing of D
 
   explicit Latencies(const Config& config);
 };
@@ -89,15 +89,6 @@ struct Window {
 struct Report {
   uint64_t last;  // cycle of the transfer of its last beat
   std::vector<uint32_t> power;
-};
-
-// A pass that has started into a bank, with the record it wrote
-struct PassStart {
-  int bank;
-  uint64_t low;
-  uint64_t high;
-  std::shared_ptr<const BuildResult> result;
-  bool maybe;  // abandoned near its start, so it may not have begun
 };
 
 // The weight update of one measured window
@@ -301,7 +292,6 @@ class ModelState {
   size_t next_update = 0;              // first update not finished
   size_t next_decide = 0;              // first window not decided
   uint64_t engine_free = 0;            // first cycle no commit or update runs
-  std::vector<PassStart> pass_starts;
   std::vector<uint32_t> evm_now;       // CAR_EVM as last written
 
   // Inputs of the last commit placement, kept to judge a FAIR_ write
@@ -334,6 +324,11 @@ class ModelState {
   std::vector<Sample> out_lanes;
   std::vector<std::complex<double>> out_ideal;
 
+  // Injected energy, input beats held until their output beat is measured
+  std::deque<std::array<Sample, 2>> held_input;
+  int64_t measured_beats = 0;
+  size_t energy_window = 0;
+
   // Time helpers
   uint64_t step_low(int64_t step) const;
   uint64_t step_high(int64_t step) const;
@@ -358,7 +353,6 @@ class ModelState {
                  bool commit, uint64_t origin, uint64_t earliest,
                  std::function<uint64_t()> earliest_high);
   bool building_at(uint64_t cycle) const;
-  void drop_pass_starts(uint64_t cycle);
   LogLimits limits() const;
   std::vector<int16_t> current_evm() const;
 
@@ -381,6 +375,7 @@ class ModelState {
   uint64_t pass_ready_high() const;
   void time_pass();
   void window_start(int64_t beat, uint64_t cycle);
+  void measure_output();
   void publish_windows();
 
   // Registers

@@ -1348,14 +1348,14 @@ struct LoopCarrier {
 };
 
 // Commits the carriers, sends window 1 with isolated peaks and the first
-// D_S + 10 beats of window 2, whose first beat is accepted in cycle c
+// N + 10 beats of window 2, whose first beat is accepted in cycle c
 class LoopRun {
  public:
   LoopRun(const kcf::Config& config, const std::vector<LoopCarrier>& carriers, int peaks)
       : driver(config), carriers_(carriers) {
-    measure = config.lanes == 2 ? 405 : 340;
-    estimate_cycles = 42 + 81 * static_cast<uint64_t>(config.carriers);
-    update_cycles = 160 + 119 * static_cast<uint64_t>(config.carriers);
+    measure = config.latency;
+    estimate_cycles = 62 + 81 * static_cast<uint64_t>(config.carriers);
+    update_cycles = 180 + 119 * static_cast<uint64_t>(config.carriers);
     std::vector<Carrier> table;
     for (size_t k = 0; k < carriers.size(); ++k) {
       const LoopCarrier& carrier = carriers[k];
@@ -1367,9 +1367,9 @@ class LoopRun {
     driver.commit(table, 0x6000, 8);
     driver.wait(3000);
 
-    std::vector<kcf::Sample> samples(static_cast<size_t>(8192 * config.lanes), kcf::Sample{0, 0});
-    for (int k = 0; k < peaks; ++k) samples[1000 + 400 * k] = kcf::Sample{24000, 3000};
-    driver.stream(samples, true);
+    samples_.assign(static_cast<size_t>(8192 * config.lanes), kcf::Sample{0, 0});
+    for (int k = 0; k < peaks; ++k) samples_[1000 + 400 * k] = kcf::Sample{24000, 3000};
+    driver.stream(samples_, true);
     window_beat = driver.model().beats_pushed();
     window_accept = driver.cycle() + 1;
     driver.zeros(measure + 10, true);
@@ -1384,7 +1384,34 @@ class LoopRun {
     return total;
   }
 
-  uint64_t known() const { return window_accept + measure + 5; }
+  // D of window 1 from the samples sent and the output beats
+  uint64_t injected() const {
+    const int lanes = driver.config().lanes;
+    uint64_t total = 0;
+    for (const kcf::OutputBeat& out : driver.outputs()) {
+      if (out.index >= 8192) break;
+      for (int lane = 0; lane < lanes; ++lane) {
+        const kcf::Sample in = samples_[out.index * lanes + lane];
+        const int64_t d_i = int64_t{in.i} - out.samples[lane].i;
+        const int64_t d_q = int64_t{in.q} - out.samples[lane].q;
+        total += static_cast<uint64_t>(d_i * d_i + d_q * d_q);
+      }
+    }
+    return total;
+  }
+
+  // Q of the bank record of window 1
+  uint64_t split() const {
+    const std::vector<uint32_t>& weight = driver.model().builds().front().weight;
+    uint64_t total = 0;
+    for (size_t k = 0; k < carriers_.size(); ++k) {
+      total += ((uint64_t{weight[k]} * weight[k]) >> 17) * carriers_[k].energy;
+    }
+    return total;
+  }
+
+  // Window start t = c + 1, e = t + N, D known from e + 7
+  uint64_t known() const { return window_accept + measure + 8; }
 
   // Sends a report and returns the cycle of its last beat
   uint64_t report(const std::vector<uint32_t>& power) {
@@ -1409,7 +1436,8 @@ class LoopRun {
               std::vector<uint32_t>& next_weight, std::vector<bool>& use) const {
     const int count = driver.config().carriers;
     const int lambda = driver.config().lanes == 2 ? 1 : 0;
-    const int64_t x = doc_log2(sum()) - doc_log2(8192) - (int64_t{40 + lambda} << 16);
+    const int64_t x = doc_log2(injected()) - doc_log2(8192) - doc_log2(split()) -
+                      (int64_t{17 + lambda} << 16);
     std::vector<int64_t> rho(count, 0);
     use.assign(count, false);
     std::vector<bool> enabled(count, false);
@@ -1439,6 +1467,7 @@ class LoopRun {
 
  private:
   std::vector<LoopCarrier> carriers_;
+  std::vector<kcf::Sample> samples_;
 };
 
 // Two carriers: decision, estimate, weights, building, pass and the next
@@ -1495,7 +1524,64 @@ void test_loop_update(const kcf::Config& config) {
   check(update.measured_window == 1 && update.moved && update.decide_cycle == decide &&
             update.start_cycle == start && update.csq_sum == run.sum() && update.length == 8192,
         "update record of window 1");
+  check(update.injected == run.injected() && update.split == run.split(),
+        "D and Q of window 1 recomputed from the samples and the record");
   check(model.hazards().empty(), "no hazard");
+}
+
+// Full-scale runs, constant and alternating, one of them at the end of window
+// 1, and a marker inside window 2 that starts no window. D of every window must
+// equal the sum of |x - y|^2 over its own output beats, saturated samples
+// included.
+void test_injected_saturation(const kcf::Config& config) {
+  Driver driver(config);
+  driver.load_prototype(0, lowpass_prototype(0.3));
+  driver.write(kSlotEnergy, 30000);
+  driver.commit({{0, 0}}, 0x6000, 8);
+
+  const int lanes = config.lanes;
+  const size_t window_samples = static_cast<size_t>(8192 * lanes);
+  std::vector<kcf::Sample> input(3 * window_samples, kcf::Sample{0, 0});
+  const kcf::Sample plus{32767, 32767};
+  const kcf::Sample minus{-32768, -32768};
+  for (size_t n = 500; n + 800 < input.size(); n += 1500) {
+    for (size_t k = 0; k < 60; ++k) input[n + k] = plus;
+    for (size_t k = 0; k < 40; ++k) input[n + 700 + k] = (k % 2 == 0) ? plus : minus;
+  }
+  for (size_t k = 1; k <= 40; ++k) input[window_samples - k] = (k % 2 == 0) ? plus : minus;
+  // Window 2 carries a second marker 3000 beats in, which starts no window
+  const size_t short_marker = window_samples + static_cast<size_t>(3000 * lanes);
+  const std::vector<size_t> cuts = {0, window_samples, short_marker, 2 * window_samples,
+                                    3 * window_samples};
+  for (size_t part = 0; part + 1 < cuts.size(); ++part) {
+    driver.stream(std::vector<kcf::Sample>(input.begin() + cuts[part], input.begin() + cuts[part + 1]),
+                  true);
+  }
+  driver.zeros(16, true);
+  driver.flush();
+
+  std::vector<uint64_t> expected(4, 0);
+  int saturated = 0;
+  for (const kcf::OutputBeat& out : driver.outputs()) {
+    if (out.index >= input.size() / lanes) break;
+    for (int lane = 0; lane < lanes; ++lane) {
+      const kcf::Sample in = input[out.index * lanes + lane];
+      const int64_t d_i = int64_t{in.i} - out.samples[lane].i;
+      const int64_t d_q = int64_t{in.q} - out.samples[lane].q;
+      expected[1 + out.index / 8192] += static_cast<uint64_t>(d_i * d_i + d_q * d_q);
+      const std::complex<double> ideal = out.ideal[lane];
+      if (std::max(std::fabs(ideal.real()), std::fabs(ideal.imag())) > 32768.5) ++saturated;
+    }
+  }
+  const std::vector<kcf::WindowRecord>& windows = driver.model().windows();
+  check(windows.size() == 5, "five windows");
+  check(saturated > 0, "outputs saturate");
+  for (int w = 1; w <= 3; ++w) {
+    check(windows[w].injected == expected[w] && expected[w] > 0,
+          "D of window " + std::to_string(w) + " is " + std::to_string(windows[w].injected) +
+              ", recomputed " + std::to_string(expected[w]));
+  }
+  std::printf("  %d saturated output samples\n", saturated);
 }
 
 // Carrier 0 reports zero power: ZERO_POWER, no estimate for it, and the two
@@ -1816,6 +1902,7 @@ int main() {
   for (const kcf::Config& config : builds) {
     const std::string suffix = std::string("_") + build_name(config);
     run_case("registers" + suffix, [&] { test_registers(config); });
+    run_case("injected_saturation" + suffix, [&] { test_injected_saturation(config); });
     run_case("pulse_center" + suffix, [&] { test_pulse_center(config); });
     run_case("normalize_model" + suffix, [&] { test_normalize_model(config); });
     run_case("positions" + suffix, [&] { test_positions(config); });

@@ -553,10 +553,14 @@ void test_fair_corners(TestContext& context) {
   const int windows = 13;
   const int silenced = 1;
 
-  // Window 2 scaled by 1/16 keeps every sample below the threshold
+  // Window 2 scaled by 1/16 keeps every sample below the threshold. The scaled
+  // span reaches 256 samples into both neighbours, so that no pulse of theirs
+  // reaches window 2 and its injected energy is zero.
+  const size_t margin = 256;
   scenario.ensure_samples((windows + 1) * kWindowBeats * lanes);
   OfdmSource& source = scenario.source();
-  for (size_t n = quiet * kWindowBeats * lanes; n < (quiet + 1) * kWindowBeats * lanes; ++n) {
+  for (size_t n = quiet * kWindowBeats * lanes - margin;
+       n < (quiet + 1) * kWindowBeats * lanes + margin; ++n) {
     source.overwrite(n, static_cast<int16_t>(source.i()[n] / 16),
                      static_cast<int16_t>(source.q()[n] / 16));
   }

@@ -1006,6 +1006,10 @@ EvmSet measure_windows(Scenario& scenario, int first, int last) {
 
 // Four carriers over 10 dB of power and 2:1 of budget, one window per symbol
 void test_fairness(TestContext& context) {
+  if (context.estimate_seeds > 0) {
+    estimate_fairness(context);
+    return;
+  }
   Bench& bench = context.bench;
   bench.reset();
   const int carriers = std::min(4, bench.config().carriers);
@@ -1113,6 +1117,7 @@ const std::vector<TestCase>& test_list() {
       {"fair_corners", 2424, test_fair_corners},
       {"fair_drift", 2525, test_fair_drift},
       {"proto_release", 2626, test_proto_release},
+      {"fair_estimate", 2727, test_fair_estimate},
   };
   return tests;
 }

@@ -185,6 +185,8 @@ void test_fair_swap(TestContext& context);
 void test_fair_corners(TestContext& context);
 void test_fair_drift(TestContext& context);
 void test_proto_release(TestContext& context);
+void test_fair_estimate(TestContext& context);
+void estimate_fairness(TestContext& context);
 
 }  // namespace kcf_tb
 
