@@ -23,22 +23,24 @@ constexpr int kCarriers = 4;
 constexpr int kIterations = 2;
 constexpr int kLanes = 1;
 constexpr int kSlots = 8;
-constexpr int kSumDelay = 340;
+constexpr int kEnergyDelay = 478;
 #else
 constexpr int kCarriers = 8;
 constexpr int kIterations = 3;
 constexpr int kLanes = 2;
 constexpr int kSlots = 16;
-constexpr int kSumDelay = 405;
+constexpr int kEnergyDelay = 480;
 #endif
 
 // C_E, C_U and C_N of the timing table
-constexpr int kEstimate = 42 + 81 * kCarriers;
-constexpr int kUpdate = 160 + 119 * kCarriers;
+constexpr int kEstimate = 62 + 81 * kCarriers;
+constexpr int kUpdate = 180 + 119 * kCarriers;
 constexpr int kCommit = 155 + 136 * kCarriers;
 
+// An output beat's energy reaches the unit this many cycles after its push,
+// and D of a window is captured one cycle after the next window's first beat
+constexpr int kInjectDelay = 5;
 constexpr int kDeadline = 1024;
-constexpr uint64_t kSumMax = (uint64_t(1) << 48) - 1;
 
 // -----------------------------------------------------------------------------
 // Inputs of one cycle
@@ -61,9 +63,8 @@ struct Inputs {
   bool en = false;
   bool window_start = false;
   int in_win = 0;
-  bool csq_valid[kIterations] = {};
-  int csq_win[kIterations] = {};
-  uint32_t csq[kIterations] = {};
+  bool inject_start = false;
+  uint64_t inject_energy = 0;
   bool pwr_valid = false;
   bool pwr_last = false;
   int pwr_carrier = 0;
@@ -99,15 +100,17 @@ struct Model {
   bool sideband = false;
 
   // Window tracking
-  uint64_t sum[2] = {0, 0};
+  uint64_t injected = 0;
+  uint64_t closed_energy = 0;
   uint32_t length[2] = {0, 0};
-  int track = kSumDelay + 1;
+  int track = kEnergyDelay + 1;
   int ended = 0;
   int64_t capture_at = -1;
+  Record copy;
 
   // Measured window
   bool measured = false;
-  uint64_t hold_sum = 0;
+  uint64_t hold_injected = 0;
   uint32_t hold_length = 0;
   Record hold;
   bool sum_ready = false;
@@ -167,7 +170,7 @@ inline Step decide(const Model& m, const Inputs& in, int64_t cycle) {
   s.start_update = m.pending && !busy && !in.commit_request;
   if (s.start_update) {
     fairref::UpdateIn u;
-    u.correction = m.hold_sum;
+    u.injected = m.hold_injected;
     u.beats = m.hold_length;
     u.lanes = kLanes;
     u.bank = m.hold.carrier;
@@ -194,14 +197,13 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
     m.weights_at = -1;
   }
 
-  // Correction sums
+  // Injected energy, closed by the first beat of the next window
   const bool capture = (m.capture_at == cycle);
-  if (in.en) {
-    for (int i = 0; i < kIterations; i++) {
-      if (in.csq_valid[i]) {
-        m.sum[in.csq_win[i]] = std::min(kSumMax, m.sum[in.csq_win[i]] + in.csq[i]);
-      }
-    }
+  if (in.inject_start) {
+    m.closed_energy = m.injected;
+    m.injected = in.inject_energy;
+  } else {
+    m.injected += in.inject_energy;
   }
 
   // Report beats
@@ -220,7 +222,7 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
     if (in.active[k].enable && m.snapshot[k] == 0) zero_power = true;
   }
   const bool new_missing = pair && m.measured && !present;
-  const bool new_quiet = pair && m.measured && present && m.hold_sum == 0;
+  const bool new_quiet = pair && m.measured && present && m.hold_injected == 0;
   const bool new_zero = pair && m.measured && present && zero_power;
 
   // Programs
@@ -259,6 +261,10 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
     m.weight_next = out.weight;
     m.commits++;
   }
+
+  // Record of the ended window's bank, copied at the window start before any
+  // pass writes the other bank in the same cycle
+  if (in.en && in.window_start) m.copy = m.bank[in.ctx[1 - in.in_win].bank];
 
   // Bank records, with the weights before the edge
   if (in.pass_start) {
@@ -301,10 +307,9 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
   if (capture) {
     const Context& ctx = in.ctx[m.ended];
     m.measured = ctx.bank_valid && ctx.enable;
-    m.hold_sum = m.sum[m.ended];
+    m.hold_injected = m.closed_energy;
     m.hold_length = m.length[m.ended];
-    m.hold = m.bank[ctx.bank];
-    m.sum[m.ended] = 0;
+    m.hold = m.copy;
   }
   if (in.en && in.window_start) {
     m.sum_ready = false;
@@ -315,7 +320,7 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
   }
   if (in.en && in.window_start) {
     m.pending = false;
-  } else if (pair && m.measured && present && m.hold_sum != 0) {
+  } else if (pair && m.measured && present && m.hold_injected != 0) {
     m.pending = true;
   } else if (s.start_update) {
     m.pending = false;
@@ -337,8 +342,8 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
       m.ended = 1 - in.in_win;
       m.length[in.in_win] = 1;
     } else {
-      if (m.track == kSumDelay) m.capture_at = cycle + 3;
-      if (m.track <= kSumDelay) m.track++;
+      if (m.track == kEnergyDelay) m.capture_at = cycle + kInjectDelay + 1;
+      if (m.track <= kEnergyDelay) m.track++;
       if (m.length[in.in_win] != 0xFFFFFF) m.length[in.in_win]++;
     }
   }

@@ -135,7 +135,7 @@ struct Controls {
 };
 
 struct UpdateIn {
-  uint64_t correction = 0;  // S, LSB 2^-20
+  uint64_t injected = 0;    // D, LSB 2^-30
   uint32_t beats = 0;       // window length in beats
   int lanes = 2;
   std::vector<BankCarrier> bank;
@@ -165,14 +165,21 @@ inline UpdateOut update(const UpdateIn& in) {
   out.rho.assign(carriers, 0);
   out.logw = in.logw;
 
+  // Split sum Q of the record, LSB 2^-33
+  uint64_t split = 0;
+  for (const BankCarrier& c : in.bank) {
+    if (c.enable) split += ((uint64_t(c.weight) * c.weight) >> 17) * c.energy;
+  }
+
   // Estimates
   const int64_t lanes_log = in.lanes == 2 ? 1 : 0;
-  const int64_t common = log2_fixed(in.correction) - log2_fixed(in.beats) -
-                         ((40 + lanes_log) << 16);
+  const int64_t common = log2_fixed(in.injected) - log2_fixed(in.beats) - log2_fixed(split) -
+                         ((17 + lanes_log) << 16);
   int used = 0;
   for (size_t k = 0; k < carriers; k++) {
     const BankCarrier& c = in.bank[k];
-    out.measured[k] = c.enable && c.weight != 0 && c.energy != 0 && in.power[k] != 0;
+    out.measured[k] = split != 0 && c.enable && c.weight != 0 && c.energy != 0 &&
+                      in.power[k] != 0;
     out.in_use[k] = out.measured[k] && in.in_force[k] && c.budget != 0;
     const int64_t v = common + 2 * log2_fixed(c.weight) + log2_fixed(c.energy) -
                       log2_fixed(in.power[k]);

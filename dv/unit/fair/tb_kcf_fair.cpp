@@ -28,25 +28,11 @@ using fairmodel::Inputs;
 using fairmodel::Model;
 using fairmodel::kCarriers;
 using fairmodel::kDeadline;
-using fairmodel::kIterations;
+using fairmodel::kEnergyDelay;
+using fairmodel::kInjectDelay;
 using fairmodel::kSlots;
 
-#ifdef KCF_BUILD_SMALL
-constexpr int kLookahead = 33;
-constexpr int kPulsePre = 127;
-#else
-constexpr int kLookahead = 17;
-constexpr int kPulsePre = 64;
-#endif
-
-// Corrections leave each iteration this many enables after their beat
-constexpr int kDetectLat = 24 + kLookahead;
-constexpr int kStartLat = kDetectLat + 4 + 40;
-constexpr int kIterationLat = kStartLat + 8 + kPulsePre + 3;
-static_assert((kIterations - 1) * kIterationLat + kStartLat == fairmodel::kSumDelay,
-              "the last correction of a window arrives D_S enables after its end");
-
-constexpr int kCsqBits = 28;
+constexpr int kEnergyBits = 34;
 constexpr int kCtxBits = 26;
 constexpr int kCarrierBits = 53;
 
@@ -95,6 +81,13 @@ struct Report {
   std::vector<std::pair<int, uint32_t>> beats;
 };
 
+// Energy of one output beat on its way to the unit
+struct Inject {
+  int64_t at;
+  bool start;
+  uint64_t energy;
+};
+
 struct Bench {
   Vkcf_fair top;
   Model model;
@@ -112,6 +105,7 @@ struct Bench {
   bool silent = false;
   std::vector<int> beat_win;  // window parity of every beat
   std::vector<bool> beat_live;
+  std::deque<Inject> injects;
 
   // Pulse build emulation
   enum class Build { Idle, Weights, Bank, Run, Ready } build = Build::Idle;
@@ -158,11 +152,9 @@ struct Bench {
     }
     top.pass_start = in.pass_start;
     top.pass_bank = in.pass_bank;
-    for (int i = 0; i < kIterations; i++) {
-      put(top.csq, i * kCsqBits, 26, in.csq[i]);
-      put(top.csq, i * kCsqBits + 26, 1, uint64_t(in.csq_win[i]));
-      put(top.csq, i * kCsqBits + 27, 1, in.csq_valid[i]);
-    }
+    top.inject = 0;
+    put(top.inject, 0, kEnergyBits, in.inject_energy);
+    put(top.inject, kEnergyBits, 1, in.inject_start);
     put(top.fairctl, 0, 16, in.controls.step);
     put(top.fairctl, 16, 16, uint64_t(in.controls.ceiling_lw) & 0xFFFF);
     put(top.fairctl, 32, 16, uint64_t(in.controls.floor_lw) & 0xFFFF);
@@ -282,19 +274,27 @@ struct Bench {
     }
     in.in_win = win;
 
-    // Corrections at each iteration's output, changing only on enables
+    // Output beat pushed by this enable, whose energy reaches the unit a
+    // fixed number of cycles later; a window start at the output is a change
+    // of parity from the previous beat, which is 0 after reset
     if (in.en) {
-      for (int i = 0; i < kIterations; i++) {
-        const int64_t source = beat - 1 - (int64_t(i) * kIterationLat + kStartLat);
-        in.csq_valid[i] = false;
-        if (source >= 0 && beat_live[source] && uniform() < 0.06) {
-          in.csq_valid[i] = true;
-          in.csq_win[i] = beat_win[source];
-          in.csq[i] = uint32_t(uniform() < 0.02 ? range(0, (1 << 26) - 1) : range(0, 1 << 18));
-        } else if (source >= 0) {
-          in.csq_win[i] = uniform() < 0.5 ? 0 : 1;  // tag is only meaningful with a start
+      const int64_t output = beat - 1 - kEnergyDelay;
+      if (output >= 0) {
+        const int previous = output == 0 ? 0 : beat_win[output - 1];
+        uint64_t energy = 0;
+        if (beat_live[output]) {
+          energy = uniform() < 0.02 ? uint64_t(range(0, (int64_t(1) << kEnergyBits) - 1))
+                                    : uint64_t(range(0, 1 << 22));
         }
+        injects.push_back({cycle + kInjectDelay, beat_win[output] != previous, energy});
       }
+    }
+    in.inject_start = false;
+    in.inject_energy = 0;
+    if (!injects.empty() && injects.front().at == cycle) {
+      in.inject_start = injects.front().start;
+      in.inject_energy = injects.front().energy;
+      injects.pop_front();
     }
 
     // Power reports
@@ -404,10 +404,11 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   int64_t cycles = 1500000;
-  const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
-  const char* cycles_arg = Verilated::commandArgsPlusMatch("cycles=");
-  if (seed_arg[0] != '\0') seed = std::strtoull(seed_arg + 6, nullptr, 10);
-  if (cycles_arg[0] != '\0') cycles = std::strtoll(cycles_arg + 8, nullptr, 10);
+  // Each match is copied at once, because the next call reuses its buffer
+  const std::string seed_arg = Verilated::commandArgsPlusMatch("seed=");
+  const std::string cycles_arg = Verilated::commandArgsPlusMatch("cycles=");
+  if (!seed_arg.empty()) seed = std::strtoull(seed_arg.c_str() + 6, nullptr, 10);
+  if (!cycles_arg.empty()) cycles = std::strtoll(cycles_arg.c_str() + 8, nullptr, 10);
   Bench bench(seed);
   bench.run(cycles);
   const Model& m = bench.model;

@@ -16,6 +16,8 @@ CTRL    := $(PKG) \
            $(RTL)/kcf_synth.sv \
            $(RTL)/kcf_fair_log.sv \
            $(RTL)/kcf_fair_div.sv \
+           $(RTL)/kcf_fair_acc.sv \
+           $(RTL)/kcf_fair_split.sv \
            $(RTL)/kcf_fair_loop.sv \
            $(RTL)/kcf_fair_math.sv \
            $(RTL)/kcf_fair.sv \

@@ -29,22 +29,10 @@ namespace {
 
 using fairmodel::CarrierEntry;
 using fairmodel::kCarriers;
+using fairmodel::kEnergyDelay;
+using fairmodel::kInjectDelay;
 using fairmodel::kIterations;
 using fairmodel::kSlots;
-
-#ifdef KCF_BUILD_SMALL
-constexpr int kLookahead = 33;
-constexpr int kPulsePre = 127;
-#else
-constexpr int kLookahead = 17;
-constexpr int kPulsePre = 64;
-#endif
-
-// Corrections leave each iteration this many enables after their beat
-constexpr int kStartLat = 24 + kLookahead + 4 + 40;
-constexpr int kIterationLat = kStartLat + 8 + kPulsePre + 3;
-static_assert((kIterations - 1) * kIterationLat + kStartLat == fairmodel::kSumDelay,
-              "the last correction of a window arrives D_S enables after its end");
 
 // Pass timing from its first cycle p
 constexpr int kPassPerCarrier = 510;
@@ -57,7 +45,7 @@ constexpr uint64_t kCycleLimit = 3000000;
 // Packed layouts
 constexpr int kCtxW = 26;
 constexpr int kCarrierW = 53;
-constexpr int kCsqW = 28;
+constexpr int kEnergyW = 34;
 
 struct Control {
   bool enable = false;
@@ -118,8 +106,16 @@ struct Bench {
   uint32_t busy_prev = 0;
   std::vector<int> beat_win;
 
-  // Corrections and reports
-  double csq_rate = 0.0;
+  // Injected energy of output beats, due at the unit in the given cycle
+  struct Inject {
+    uint64_t at;
+    bool start;
+    uint64_t energy;
+  };
+  std::deque<Inject> injects;
+
+  // Energies and reports
+  double energy_rate = 0.0;
   bool reports_on = true;
   double missing_rate = 0.05;
   std::vector<uint32_t> carrier_power = std::vector<uint32_t>(kCarriers, 1u << 24);
@@ -204,6 +200,7 @@ struct Bench {
     active_bank = false;
     busy_prev = 0;
     beat_win.clear();
+    injects.clear();
     reports.clear();
     report_beats.clear();
     build = Build::kIdle;
@@ -290,20 +287,30 @@ struct Bench {
     }
     drive_tables();
 
-    // Corrections, tagged with the window of their beat
+    // Energy of the output beat pushed N enables after its input beat, with
+    // the window start taken from a change of parity
     fairmodel::Inputs in;
-    if (en) beat_win.push_back(in_win);
-    for (int i = 0; i < kIterations; i++) {
-      const int64_t source = int64_t(beat_win.size()) - 1 - (i * kIterationLat + kStartLat);
-      if (en && source >= 0 && coin(csq_rate)) {
-        in.csq_valid[i] = true;
-        in.csq_win[i] = beat_win[source];
-        in.csq[i] = coin(0.02) ? range(0, (1u << 26) - 1) : range(0, 1u << 18);
+    if (en) {
+      beat_win.push_back(in_win);
+      const int64_t output = int64_t(beat_win.size()) - 1 - kEnergyDelay;
+      if (output >= 0) {
+        const int previous = output == 0 ? 0 : beat_win[output - 1];
+        uint64_t energy = 0;
+        if (coin(energy_rate)) {
+          energy = coin(0.02) ? (uint64_t(range(0, 0xFFFF)) << 18) | range(0, 0x3FFFF)
+                              : range(0, 1u << 22);
+        }
+        injects.push_back({cycle + kInjectDelay, beat_win[output] != previous, energy});
       }
-      put(top.csq, i * kCsqW, 26, in.csq[i]);
-      put(top.csq, i * kCsqW + 26, 1, in.csq_win[i]);
-      put(top.csq, i * kCsqW + 27, 1, in.csq_valid[i]);
     }
+    if (!injects.empty() && injects.front().at == cycle) {
+      in.inject_start = injects.front().start;
+      in.inject_energy = injects.front().energy;
+      injects.pop_front();
+    }
+    top.inject = 0;
+    put(top.inject, 0, kEnergyW, in.inject_energy);
+    put(top.inject, kEnergyW, 1, in.inject_start);
 
     // Power reports
     if (report_beats.empty() && !reports.empty() && cycle >= reports.front().at) {
@@ -794,7 +801,7 @@ bool test_updates(Bench& b, std::string& note) {
     b.carrier_power[k] = (1u << 21) << (k % 4);
   }
   b.ctl_shadow = {true, 0x4000, 16};
-  b.csq_rate = 0.05;
+  b.energy_rate = 0.5;
   b.missing_rate = 0.0;
   b.en_rate = 0.9;
   b.commit();
