@@ -643,7 +643,8 @@ void test_reuse_stall(TestContext& context) {
     for (int round = 0; round < 3 && plan.peak < 0; ++round) {
       place(spikes, Follow::kNothing, 0);
       int64_t peak = -1;
-      for (const kcf::StartEvent& start : replay_with(probe_marker)->model().starts()) {
+      const auto probe = replay_with(probe_marker);
+      for (const kcf::StartEvent& start : probe->model().starts()) {
         if (start.iteration == last && start.generator == 0 && start.window == 1 &&
             start.beat > burst_first) {
           peak = start.beat;
