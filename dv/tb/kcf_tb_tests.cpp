@@ -1048,6 +1048,7 @@ void test_fairness(TestContext& context) {
       row.push_back(static_cast<int16_t>(bench.read(reg::car_evm(k))));
     }
     estimates.push_back(row);
+    bench.check_pulse_center();
   }
   scenario.run_windows();
   scenario.finish();
