@@ -52,9 +52,9 @@ kcf_top             Slices, pipeline enable, output priming, unit wiring
 kcf_iteration       One cancellation iteration
 kcf_detect          Half-band interpolation, power, parabolic height, guard
 kcf_halfband        59-tap interpolator, odd phase only
-kcf_detect_guard    Doubling maximum tree over the 64-position look-ahead
-kcf_alloc           Merging, generator choice, reservations and bank holds
-kcf_excess          Correction pipeline
+kcf_detect_guard    Maximum tree over the 64-position look-ahead, near test
+kcf_alloc           Primary and secondary peaks, generators, bank holds
+kcf_excess          Correction pipeline aimed at the level of the iteration
 kcf_rsqrt           Reciprocal square root, table seed and two Newton steps
 kcf_recip           Reciprocal, table seed and two Newton steps
 kcf_excess_mul      Wide product split into 18-bit partial products
@@ -117,13 +117,28 @@ beats in two 128-word register files. The small build packs two 32-bit beats
 into one 64-bit word and fits one register file. The window marker and parity
 travel in flops beside the delay line.
 
+Allocation
+==========
+
+kcf_alloc looks up the window context in stage 1, merges and accepts peaks in
+stage 2 and assigns the generator in stage 3. Whether the peak in stage 3
+starts is known only in that stage, but the merge next to the last start
+already applies to the beat in stage 2. Stage 2 therefore takes the start of
+the stage 3 peak directly, as soon as stage 3 sees a free generator. The
+reserve test for a secondary peak counts the generators whose busy count is at
+most one, less the one that stage 3 takes, which is exactly the free count
+that its beat will see in stage 3.
+
+The target threshold of a correction is formed in the first stages of
+kcf_excess, beside the energies, so it adds no stage.
+
 Windows and banks
 =================
 
 Every beat carries one parity bit that toggles at each window start. The
-control cluster keeps one context per parity (enable, threshold, guard, bank
-and bank validity), and every unit reads the context of its own beat's
-parity. A context is rewritten only at the start of a window of the same
+control cluster keeps one context per parity (enable, threshold, guard, the
+level of every iteration, bank and bank validity), and every unit reads the
+context of its own beat's parity. A context is rewritten only at the start of a window of the same
 parity, at least 8192 beats after the previous one, and the pipeline is much
 shorter than that, so a context never changes under a beat that uses it.
 

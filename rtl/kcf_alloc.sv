@@ -4,7 +4,8 @@
 // =============================================================================
 
 module kcf_alloc #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG       = kcf_pkg::KCF_CFG,
+    parameter int unsigned       ITERATION = 0
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -32,6 +33,9 @@ module kcf_alloc #(
   localparam int unsigned HOLD_BEATS = bank_hold_beats(CFG);
   localparam int unsigned BUSY_W = $clog2(BUSY_BEATS);
   localparam int unsigned HOLD_W = $clog2(HOLD_BEATS + 1);
+  localparam int unsigned GAP_W = DIST_W + 2;
+  localparam int unsigned FREE_W = $clog2(GENS + 1);
+  localparam bit FIRST = (ITERATION == 0);
 
   // The three detection samples close both the peak and the request struct
   localparam int unsigned SAMPLES_W = 3 * $bits(kcf_det_iq_t);
@@ -45,16 +49,28 @@ module kcf_alloc #(
     $error("generator count exceeds the index width");
   end
 
+  if (ITERATION >= CFG.iterations) begin : g_iteration_check
+    $error("iteration index beyond the build");
+  end
+
+  // Two peaks of one beat are closer than the start guard, so a start
+  // blocks every later peak of its beat
+  if (BEAT_STEP - 1 > START_GUARD) begin : g_start_guard_check
+    $error("start guard is shorter than a beat");
+  end
+
   typedef struct packed {
     logic                 win;
     logic [POS_W-1:0]     pos;
     logic                 bank;
     logic [THR_W-1:0]     threshold;
+    logic [LEVEL_W-1:0]   level;
     logic [SAMPLES_W-1:0] samples;
   } peak_data_t;
 
   typedef struct packed {
     logic               eligible;
+    logic               guarded;
     logic [GUARD_W-1:0] guard;
     peak_data_t         data;
   } peak_ctx_t;
@@ -77,11 +93,13 @@ module kcf_alloc #(
   always_comb begin
     for (int k = 0; k < PEAKS; k++) begin
       in_peak[k].eligible = peak[k].valid && ctx[peak[k].win].enable && ctx[peak[k].win].bank_valid;
+      in_peak[k].guarded = peak[k].guarded;
       in_peak[k].guard = ctx[peak[k].win].guard;
       in_peak[k].data.win = peak[k].win;
       in_peak[k].data.pos = peak[k].pos;
       in_peak[k].data.bank = ctx[peak[k].win].bank;
       in_peak[k].data.threshold = ctx[peak[k].win].threshold;
+      in_peak[k].data.level = ctx[peak[k].win].level[ITERATION];
       in_peak[k].data.samples = peak[k][SAMPLES_W-1:0];
     end
 
@@ -101,72 +119,138 @@ module kcf_alloc #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: guard merge against the last accepted peak
+  // Stage 2: merge, primary and secondary peaks
   // ---------------------------------------------------------------------------
 
-  // Distance from the last accepted peak to position 0 of the stage 2 beat
-  logic       [DIST_W-1:0]           dist_q;
-  logic       [DIST_W-1:0]           dist_d;
-  logic       [ PEAKS-1:0][DIST_W:0] distance;
-  logic       [ PEAKS-1:0]           accept_vec;
-  logic                              taken;
-  peak_data_t                        taken_peak;
-  logic       [       1:0]           merged_count;
+  // Distances from the last accepted primary peak and from the last started
+  // peak to position 0 of the stage 2 beat. The start distance leaves out
+  // the peak in stage 3, which is added below once its generator is known.
+  logic       [DIST_W-1:0]            dist_q;
+  logic       [DIST_W-1:0]            dist_d;
+  logic       [DIST_W-1:0]            start_dist_q;
+  logic       [DIST_W-1:0]            start_dist_d;
+  logic       [DIST_W-1:0]            start_base;
 
-  logic                              s2_accept;
-  peak_data_t                        s2_peak;
-  logic       [       1:0]           s2_merged;
-  beat_ctx_t                         s2_beat;
+  // The gaps wrap below zero inside a beat, and every sum with a later
+  // position is positive again
+  logic       [ GAP_W-1:0]            last_gap;
+  logic       [ GAP_W-1:0]            start_gap;
+  logic       [ PEAKS-1:0][GAP_W-1:0] since_last;
+  logic       [ PEAKS-1:0][GAP_W-1:0] since_start;
+  logic       [ PEAKS-1:0]            primary;
+  logic       [ PEAKS-1:0]            accept_vec;
+  logic                               taken;
+  logic                               taken_primary;
+  logic                               last_moved;
+  logic       [ POS_W-1:0]            last_pos;
+  peak_data_t                         taken_peak;
+  logic       [       1:0]            merged_count;
 
+  logic       [  GENS-1:0]            free_vec;
+  logic       [  GENS-1:0]            near_free;
+  logic       [FREE_W-1:0]            near_free_count;
+  logic                               stage3_start;
+  logic                               spare;
+
+  logic                               s2_accept;
+  logic                               s2_primary;
+  peak_data_t                         s2_peak;
+  logic       [       1:0]            s2_merged;
+  beat_ctx_t                          s2_beat;
+
+  function automatic logic [DIST_W-1:0] advance(logic [DIST_W-1:0] distance);
+    if (distance > DIST_W'(DIST_MAX - BEAT_STEP)) begin
+      return DIST_W'(DIST_MAX);
+    end
+    return distance + DIST_W'(BEAT_STEP);
+  endfunction
+
+  // Generators free for the stage 2 beat when it reaches stage 3 are those
+  // whose count runs out now, less the one that stage 3 takes
   always_comb begin
-    taken        = 1'b0;
-    taken_peak   = '0;
-    merged_count = '0;
-    accept_vec   = '0;
+    near_free_count = '0;
+    for (int g = 0; g < GENS; g++) begin
+      near_free_count = near_free_count + FREE_W'(near_free[g]);
+    end
+
+    stage3_start = s2_accept && (free_vec != '0);
+    start_base   = stage3_start ? DIST_W'(BEAT_STEP) - DIST_W'(s2_peak.pos) : start_dist_q;
+
+    if (stage3_start) begin
+      spare = near_free_count > FREE_W'(GEN_RESERVE + 1);
+    end else begin
+      spare = near_free_count > FREE_W'(GEN_RESERVE);
+    end
+  end
+
+  // A primary peak moves m_last even where it is merged next to a start
+  always_comb begin
+    last_gap      = GAP_W'(dist_q);
+    start_gap     = GAP_W'(start_base);
+    taken         = 1'b0;
+    taken_primary = 1'b0;
+    taken_peak    = '0;
+    last_moved    = 1'b0;
+    last_pos      = '0;
+    merged_count  = '0;
+    accept_vec    = '0;
 
     for (int k = 0; k < PEAKS; k++) begin
-      if (taken) begin
-        distance[k] = (DIST_W + 1)'(s1_peak[k].data.pos) - (DIST_W + 1)'(taken_peak.pos);
-      end else begin
-        distance[k] = (DIST_W + 1)'(dist_q) + (DIST_W + 1)'(s1_peak[k].data.pos);
+      since_last[k]  = last_gap + GAP_W'(s1_peak[k].data.pos);
+      since_start[k] = start_gap + GAP_W'(s1_peak[k].data.pos);
+      primary[k]     = !s1_peak[k].guarded && since_last[k] > GAP_W'(s1_peak[k].guard);
+
+      if (s1_peak[k].eligible && primary[k]) begin
+        last_moved = 1'b1;
+        last_pos   = s1_peak[k].data.pos;
+        last_gap   = -GAP_W'(s1_peak[k].data.pos);
       end
 
+      // A dropped primary blocks the rest of its beat as a start would,
+      // because no generator is then left for a secondary peak
       if (s1_peak[k].eligible) begin
-        if (distance[k] <= (DIST_W + 1)'(s1_peak[k].guard)) begin
+        if (since_start[k] <= GAP_W'(START_GUARD)) begin
           merged_count = merged_count + 2'd1;
-        end else begin
+        end else if (primary[k]) begin
           accept_vec[k] = 1'b1;
-          if (!taken) begin
-            taken      = 1'b1;
-            taken_peak = s1_peak[k].data;
-          end
+          taken         = 1'b1;
+          taken_primary = 1'b1;
+          taken_peak    = s1_peak[k].data;
+          start_gap     = -GAP_W'(s1_peak[k].data.pos);
+        end else if (!FIRST && spare) begin
+          accept_vec[k] = 1'b1;
+          taken         = 1'b1;
+          taken_peak    = s1_peak[k].data;
+          start_gap     = -GAP_W'(s1_peak[k].data.pos);
+        end else begin
+          merged_count = merged_count + 2'd1;
         end
       end
     end
 
-    if (taken) begin
-      dist_d = DIST_W'(BEAT_STEP) - DIST_W'(taken_peak.pos);
-    end else if (dist_q > DIST_W'(DIST_MAX - BEAT_STEP)) begin
-      dist_d = DIST_W'(DIST_MAX);
-    end else begin
-      dist_d = dist_q + DIST_W'(BEAT_STEP);
-    end
+    dist_d       = last_moved ? DIST_W'(BEAT_STEP) - DIST_W'(last_pos) : advance(dist_q);
+    start_dist_d = advance(start_base);
   end
 
-  // After reset no peak has been accepted, so the distance starts saturated
+  // After reset no peak has been accepted or started, so both distances
+  // start saturated
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dist_q    <= DIST_W'(DIST_MAX);
-      s2_accept <= 1'b0;
-      s2_peak   <= '0;
-      s2_merged <= '0;
-      s2_beat   <= '0;
+      dist_q       <= DIST_W'(DIST_MAX);
+      start_dist_q <= DIST_W'(DIST_MAX);
+      s2_accept    <= 1'b0;
+      s2_primary   <= 1'b0;
+      s2_peak      <= '0;
+      s2_merged    <= '0;
+      s2_beat      <= '0;
     end else if (en) begin
-      dist_q    <= dist_d;
-      s2_accept <= taken;
-      s2_peak   <= taken_peak;
-      s2_merged <= merged_count;
-      s2_beat   <= s1_beat;
+      dist_q       <= dist_d;
+      start_dist_q <= start_dist_d;
+      s2_accept    <= taken;
+      s2_primary   <= taken_primary;
+      s2_peak      <= taken_peak;
+      s2_merged    <= merged_count;
+      s2_beat      <= s1_beat;
     end
   end
 
@@ -184,7 +268,6 @@ module kcf_alloc #(
   logic [     GENS-1:0][HOLD_W-1:0] old_hold_count;
   logic [     GENS-1:0]             old_hold_bank;
 
-  logic [     GENS-1:0]             free_vec;
   logic [     GENS-1:0]             lowest_free;
   logic [     GENS-1:0]             grant;
   logic [GEN_IDX_W-1:0]             grant_index;
@@ -192,7 +275,8 @@ module kcf_alloc #(
 
   always_comb begin
     for (int g = 0; g < GENS; g++) begin
-      free_vec[g] = (busy_count[g] == '0);
+      free_vec[g]  = (busy_count[g] == '0);
+      near_free[g] = (busy_count[g] <= BUSY_W'(1));
     end
 
     lowest_free = free_vec & (~free_vec + GENS'(1));
@@ -281,6 +365,7 @@ module kcf_alloc #(
       s3_req.gen            <= grant_index;
       s3_req.bank           <= s2_peak.bank;
       s3_req.threshold      <= s2_peak.threshold;
+      s3_req.level          <= s2_peak.level;
       s3_req[SAMPLES_W-1:0] <= s2_peak.samples;
 
       s3_evt.win            <= s2_beat.win;
@@ -309,6 +394,20 @@ module kcf_alloc #(
 
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n) en |-> $onehot0(accept_vec));
+
+  a_secondary_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    en && s2_accept && !s2_primary |-> $countones(
+      free_vec
+  ) > GEN_RESERVE);
+
+  if (FIRST) begin : g_first_assert
+    a_first_primary_only :
+    assert property (@(posedge clk) disable iff (!rst_n) s2_accept |-> s2_primary);
+  end
+
+  a_secondary_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) en && dropped |-> s2_primary);
 
   a_grant_free :
   assert property (@(posedge clk) disable iff (!rst_n) en |-> (grant & ~free_vec) == '0);

@@ -155,19 +155,21 @@ module kcf_detect #(
   // ---------------------------------------------------------------------------
 
   logic [POSITIONS+1:0][EDET_W-1:0] near_e;
+  logic [POSITIONS-1:0]             near_dominant;
   logic [POSITIONS-1:0]             dominant;
 
   kcf_detect_guard #(
       .CFG       (CFG),
       .EVAL_DELAY(EVAL_DELAY)
   ) u_guard (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .en      (en),
-      .e_in    (power),
-      .guard   (guard_q[win_q[HB_LAT+GUARD_LAT-1]]),
-      .near_e  (near_e),
-      .dominant(dominant)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .en           (en),
+      .e_in         (power),
+      .guard        (guard_q[win_q[HB_LAT+GUARD_LAT-1]]),
+      .near_e       (near_e),
+      .near_dominant(near_dominant),
+      .dominant     (dominant)
   );
 
   // ---------------------------------------------------------------------------
@@ -217,7 +219,7 @@ module kcf_detect #(
         curve_gap_q[q] <= (PARA_W - 3)'(curve_q[q]) * (PARA_W - 3)'(gap_q[q]);
 
         local_q[q] <= rise_2_q[q] &&
-          (above_2_q[q] || {curve_gap_q[q], 3'b000} < PARA_W'(slope_sq_q[q]));
+          (above_2_q[q] || PARA_W'({curve_gap_q[q], 2'b00}) < PARA_W'(slope_sq_q[q]));
       end
     end
   end
@@ -264,6 +266,7 @@ module kcf_detect #(
   logic        [   FILL_W-1:0] fill_q;
   logic                        live;
   logic        [POSITIONS-1:0] qualified;
+  logic        [POSITIONS-1:0] guarded;
   kcf_det_iq_t [POSITIONS+1:0] window;
   kcf_peak_t   [    LANES-1:0] packed_peaks;
   logic                        out_win;
@@ -280,8 +283,11 @@ module kcf_detect #(
     end
   end
 
+  // A peak that passes the near test but not the whole guard is kept and
+  // flagged, so that allocation can still place a pulse on it.
   always_comb begin
-    qualified = dominant & local_line_q[LOCAL_DEPTH-1];
+    qualified = near_dominant & local_line_q[LOCAL_DEPTH-1];
+    guarded   = ~dominant;
 
     window[0] = det_line[GUARD_LAT+2][POSITIONS-1];
     for (int q = 0; q < int'(POSITIONS); q++) begin
@@ -294,12 +300,13 @@ module kcf_detect #(
     slot                = 0;
     for (int q = 0; q < int'(POSITIONS); q++) begin
       if (qualified[q] && slot < int'(LANES)) begin
-        packed_peaks[slot].valid  = 1'b1;
-        packed_peaks[slot].win    = out_win;
-        packed_peaks[slot].pos    = POS_W'(q);
-        packed_peaks[slot].prev   = window[q];
-        packed_peaks[slot].center = window[q+1];
-        packed_peaks[slot].next   = window[q+2];
+        packed_peaks[slot].valid   = 1'b1;
+        packed_peaks[slot].win     = out_win;
+        packed_peaks[slot].pos     = POS_W'(q);
+        packed_peaks[slot].guarded = guarded[q];
+        packed_peaks[slot].prev    = window[q];
+        packed_peaks[slot].center  = window[q+1];
+        packed_peaks[slot].next    = window[q+2];
         slot++;
       end
     end

@@ -13,6 +13,7 @@ module kcf_detect_guard #(
     input  logic [     2*CFG.lanes-1:0][kcf_pkg::EDET_W-1:0] e_in,
     input  logic [kcf_pkg::GUARD_W-1:0]                      guard,
     output logic [     2*CFG.lanes+1:0][kcf_pkg::EDET_W-1:0] near_e,
+    output logic [     2*CFG.lanes-1:0]                      near_dominant,
     output logic [     2*CFG.lanes-1:0]                      dominant
 );
 
@@ -39,6 +40,10 @@ module kcf_detect_guard #(
 
   if (GUARD_MAX != BLOCK * (PARTS + 1)) begin : g_window_check
     $error("kcf_detect_guard: the split assumes a 64-sample guard window");
+  end
+
+  if (NEAR_GUARD != QUAD || GUARD_MIN != QUAD) begin : g_near_check
+    $error("kcf_detect_guard: the near test takes the first quad");
   end
 
   typedef logic [POSITIONS-1:0][EDET_W-1:0] beat_t;
@@ -164,6 +169,7 @@ module kcf_detect_guard #(
   // Dominance test
   // ---------------------------------------------------------------------------
 
+  logic [POSITIONS-1:0] near_dominant_d;
   logic [POSITIONS-1:0] dominant_d;
 
   for (genvar p = 0; p < POSITIONS; p++) begin : g_position
@@ -204,14 +210,18 @@ module kcf_detect_guard #(
       assign single_ok[s] = !single_used[s] || (center >= single[s][base]);
     end
 
+    // The first quad after p is the near test, whatever the guard
+    assign near_dominant_d[p] = center >= quad_max[0][0];
     assign dominant_d[p] = (&block_ok) && (&quad_ok) && (&single_ok);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dominant <= '0;
+      near_dominant <= '0;
+      dominant      <= '0;
     end else if (en) begin
-      dominant <= dominant_d;
+      near_dominant <= near_dominant_d;
+      dominant      <= dominant_d;
     end
   end
 
@@ -228,6 +238,9 @@ module kcf_detect_guard #(
 
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !en |=> $stable(dominant));
+
+  a_near_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) (dominant & ~near_dominant) == '0);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

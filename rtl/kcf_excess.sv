@@ -26,6 +26,7 @@ module kcf_excess #(
   localparam int unsigned MUL_LAT = 2;
 
   localparam int unsigned ST_IN = 1;
+  localparam int unsigned ST_TARGET = ST_IN + 2;
   localparam int unsigned ST_ENERGY = 3;
   localparam int unsigned ST_ABS = 6;
   localparam int unsigned ST_ZEROS = 7;
@@ -70,6 +71,8 @@ module kcf_excess #(
   localparam int unsigned G_LO_W = 10;
   localparam int unsigned G_HI_W = F_W - G_LO_W;
   localparam int unsigned MAG_W = CORR_W - 1;
+  localparam int unsigned LEVEL_PROD_W = THR_W + LEVEL_W;
+  localparam int unsigned LEVEL_ONE = 2 ** (LEVEL_W - 1);
 
   localparam logic [U_W-1:0] U_MAX = U_W'(1) << 22;
   localparam logic [TY_W-1:0] TY_MAX = '1;
@@ -103,12 +106,13 @@ module kcf_excess #(
   // Request tags and operands
   // ---------------------------------------------------------------------------
 
-  logic        [ ST_OUT:ST_IN]            valid_q;
-  tag_t        [ ST_OUT:ST_IN]            tag_q;
-  kcf_det_iq_t                            prev_q;
-  kcf_det_iq_t                            next_q;
-  kcf_det_iq_t [ST_GAIN:ST_IN]            center_q;
-  logic        [ST_ROOT:ST_IN][THR_W-1:0] thr_q;
+  logic        [ ST_OUT:ST_IN] valid_q;
+  tag_t        [ ST_OUT:ST_IN] tag_q;
+  kcf_det_iq_t                 prev_q;
+  kcf_det_iq_t                 next_q;
+  kcf_det_iq_t [ST_GAIN:ST_IN] center_q;
+  logic        [    THR_W-1:0] thr_q;
+  logic        [  LEVEL_W-1:0] level_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,11 +128,31 @@ module kcf_excess #(
       prev_q          <= req.prev;
       next_q          <= req.next;
       center_q[ST_IN] <= req.center;
-      thr_q[ST_IN]    <= req.threshold;
+      thr_q           <= req.threshold;
+      level_q         <= req.level;
 
       for (int st = ST_IN + 1; st <= ST_OUT; st++) tag_q[st] <= tag_q[st-1];
       for (int st = ST_IN + 1; st <= ST_GAIN; st++) center_q[st] <= center_q[st-1];
-      for (int st = ST_IN + 1; st <= ST_ROOT; st++) thr_q[st] <= thr_q[st-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Target threshold T' = L T
+  // ---------------------------------------------------------------------------
+
+  logic [ LEVEL_PROD_W-1:0]            level_prod_q;
+  logic [        THR_W-1:0]            target;
+  logic [ST_ROOT:ST_TARGET][THR_W-1:0] target_q;
+
+  // Round half up at bit 15. A level of at most 1.0 keeps T' within 16 bits.
+  assign target = THR_W'(level_prod_q >> 15) + THR_W'(level_prod_q[14]);
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      level_prod_q <= LEVEL_PROD_W'(thr_q) * LEVEL_PROD_W'(level_q);
+      target_q[ST_TARGET] <= target;
+
+      for (int st = ST_TARGET + 1; st <= ST_ROOT; st++) target_q[st] <= target_q[st-1];
     end
   end
 
@@ -226,7 +250,7 @@ module kcf_excess #(
   end
 
   // ---------------------------------------------------------------------------
-  // Excess u = (|a| / sqrt(e))^2 / (8 D)
+  // Excess u = (|a| / sqrt(e))^2 / (4 D)
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */  // bits below the kept LSB and known zero top bits
@@ -279,8 +303,8 @@ module kcf_excess #(
       .product(q_prod)
   );
 
-  // s = w + 2k - 2j - 3 lies in -73 to 67
-  assign exponent = 8'(recip_shift) + 8'({k_q[ST_RECIP], 1'b0}) - 8'({a_zeros_q[ST_RECIP], 1'b0}) - 8'sd3;
+  // s = w + 2k - 2j - 2 lies in -72 to 68
+  assign exponent = 8'(recip_shift) + 8'({k_q[ST_RECIP], 1'b0}) - 8'({a_zeros_q[ST_RECIP], 1'b0}) - 8'sd2;
   assign q_value = q_prod[49:24];
   assign q_shifted = q_value >> u_shift_q[ST_Q];
 
@@ -323,7 +347,7 @@ module kcf_excess #(
   ) u_thr_mul (
       .clk    (clk),
       .en     (en),
-      .a      (thr_q[ST_ROOT]),
+      .a      (target_q[ST_ROOT]),
       .b      (root),
       .product(thr_prod)
   );
@@ -492,6 +516,9 @@ module kcf_excess #(
 
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !en |=> $stable(start) && $stable(csq));
+
+  a_level_range :
+  assert property (@(posedge clk) disable iff (!rst_n) en && req.valid |-> req.level <= LEVEL_W'(LEVEL_ONE));
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

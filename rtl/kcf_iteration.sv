@@ -4,8 +4,9 @@
 // =============================================================================
 
 module kcf_iteration #(
-    parameter kcf_pkg::kcf_cfg_t CFG     = kcf_pkg::KCF_CFG,
-    parameter bit                IS_LAST = 1'b0
+    parameter kcf_pkg::kcf_cfg_t CFG       = kcf_pkg::KCF_CFG,
+    parameter int unsigned       ITERATION = 0,
+    parameter bit                IS_LAST   = 1'b0
 ) (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
@@ -52,7 +53,8 @@ module kcf_iteration #(
   );
 
   kcf_alloc #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .ITERATION(ITERATION)
   ) u_alloc (
       .clk      (clk),
       .rst_n    (rst_n),

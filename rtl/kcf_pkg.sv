@@ -68,9 +68,13 @@ package kcf_pkg;
   localparam int unsigned ENERGY_W = 24;  // prototype energy, LSB 2^-16
   localparam int unsigned GEN_SUM_W = 23;  // generator output, LSB 2^-17
   localparam int unsigned PSUM_W = 26;  // pulse sum per lane, LSB 2^-17
+  localparam int unsigned LEVEL_W = 16;  // Q1.15 cancellation level
 
   localparam int unsigned GUARD_MIN = 4;
   localparam int unsigned GUARD_MAX = 64;
+  localparam int unsigned NEAR_GUARD = 4;  // positions of the own guard test
+  localparam int unsigned START_GUARD = 4;  // positions after the last start
+  localparam int unsigned GEN_RESERVE = 3;  // generators kept for primary peaks
   localparam int unsigned PULSE_ADDR_W = 8;  // 256 words per pulse memory
   localparam int unsigned PROTO_WORDS = 128;  // words per prototype slot
   localparam int unsigned WINDOW_MIN = 8192;  // beats
@@ -139,12 +143,16 @@ package kcf_pkg;
   // Window context, fixed when the window's first beat is accepted
   // ---------------------------------------------------------------------------
 
+  // Cancellation level of every iteration
+  typedef logic [KCF_CFG.iterations-1:0][LEVEL_W-1:0] kcf_levels_t;
+
   typedef struct packed {
     logic               enable;
     logic [THR_W-1:0]   threshold;
     logic [GUARD_W-1:0] guard;
     logic               bank;
     logic               bank_valid;
+    kcf_levels_t        level;
   } kcf_winctx_t;
 
   // ---------------------------------------------------------------------------
@@ -161,6 +169,7 @@ package kcf_pkg;
     logic             valid;
     logic             win;
     logic [POS_W-1:0] pos;
+    logic             guarded;
     kcf_det_iq_t      prev;
     kcf_det_iq_t      center;
     kcf_det_iq_t      next;
@@ -174,6 +183,7 @@ package kcf_pkg;
     logic [GEN_IDX_W-1:0] gen;
     logic                 bank;
     logic [THR_W-1:0]     threshold;
+    logic [LEVEL_W-1:0]   level;
     kcf_det_iq_t          prev;
     kcf_det_iq_t          center;
     kcf_det_iq_t          next;
@@ -232,6 +242,7 @@ package kcf_pkg;
     logic               enable;
     logic [THR_W-1:0]   threshold;
     logic [GUARD_W-1:0] guard;
+    kcf_levels_t        level;
   } kcf_dpctl_t;
 
   typedef struct packed {

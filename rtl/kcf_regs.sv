@@ -88,11 +88,20 @@ module kcf_regs #(
   localparam logic [LOGW_W-1:0] FLOOR_RESET = 16'hE000;
   localparam logic [LOGW_W-1:0] CEILING_RESET = 16'h2000;
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = 16'h1000;
+  localparam logic [LEVEL_W-1:0] LEVEL_MAX = 16'h8000;
+
+  // Levels 0.95 in the first iterations and 1.0 in the third
+  function automatic kcf_levels_t level_reset();
+    for (int i = 0; i < ITERATIONS; i++) begin
+      level_reset[i] = (i < 2) ? LEVEL_W'(16'h799A) : LEVEL_W'(16'h8000);
+    end
+  endfunction
 
   localparam kcf_dpctl_t DPCTL_RESET = '{
       enable: 1'b0,
       threshold: THRESHOLD_RESET,
-      guard: GUARD_RESET
+      guard: GUARD_RESET,
+      level: level_reset()
   };
 
   localparam kcf_carrier_t CARRIER_RESET = '{
@@ -140,6 +149,8 @@ module kcf_regs #(
   localparam logic [7:0] ADDR_PROTO_DATA = 8'h54;
   localparam logic [7:0] ADDR_PULSE_CENTER = 8'h60;
   localparam logic [7:0] ADDR_WINDOW_COUNT = 8'h64;
+  localparam logic [3:0] ROW_DP_LEVEL = 4'h7;  // 0x070 + 4i
+  localparam logic [3:0] ROW_ACT_LEVEL = 4'h8;  // 0x080 + 4i
 
   // Address bits 3 to 2 of a carrier entry
   localparam logic [1:0] ENTRY_OFFSET = 2'd0;
@@ -217,15 +228,18 @@ module kcf_regs #(
   logic    [CARRIER_SEL_W-1:0]              carrier_sel;
   logic    [   SLOT_SEL_W-1:0]              slot_sel;
   logic    [   ITER_SEL_W-1:0]              iteration_sel;
+  logic    [   ITER_SEL_W-1:0]              level_sel;
   logic                                     carrier_hit;
   logic                                     slot_hit;
   logic                                     iteration_hit;
+  logic                                     level_hit;
 
   logic                                     map_hit;
   access_e                                  map_access;
   logic    [       DATA_W-1:0]              map_rdata;
   logic                                     guard_invalid;
   logic                                     config_invalid;
+  logic                                     level_invalid;
   logic                                     value_invalid;
   logic                                     strobe_invalid;
   logic                                     latch_error;
@@ -237,6 +251,8 @@ module kcf_regs #(
   assign carrier_hit   = 32'(paddr[7:4]) < CARRIERS;
   assign slot_hit      = 32'(paddr[7:2]) < SLOTS;
   assign iteration_hit = !paddr[7] && 32'(paddr[6:5]) < ITERATIONS;
+  assign level_sel     = paddr[2+:ITER_SEL_W];
+  assign level_hit     = 32'(paddr[3:2]) < ITERATIONS;
 
   always_comb begin
     map_hit    = 1'b0;
@@ -295,7 +311,17 @@ module kcf_regs #(
             ADDR_PROTO_DATA: map_access = ACCESS_RW;
             ADDR_PULSE_CENTER: map_rdata = {center_q, center_i};
             ADDR_WINDOW_COUNT: map_rdata = window_count;
-            default: map_hit = 1'b0;
+            default: begin
+              map_hit = 1'b0;
+              if (paddr[7:4] == ROW_DP_LEVEL && level_hit) begin
+                map_hit = 1'b1;
+                map_access = ACCESS_SH;
+                map_rdata[LEVEL_W-1:0] = ctl_shadow.level[level_sel];
+              end else if (paddr[7:4] == ROW_ACT_LEVEL && level_hit) begin
+                map_hit = 1'b1;
+                map_rdata[LEVEL_W-1:0] = ctl_active.level[level_sel];
+              end
+            end
           endcase
         end
 
@@ -383,8 +409,10 @@ module kcf_regs #(
                            pwdata[GUARD_W-1:0] > GUARD_W'(GUARD_MAX));
   assign config_invalid = region == REGION_TABLE && paddr[3:2] == ENTRY_CONFIG &&
                           32'(pwdata[CONFIG_SLOT_LSB+:SLOT_IDX_W]) >= SLOTS;
+  assign level_invalid  = region == REGION_CORE && paddr[7:4] == ROW_DP_LEVEL &&
+                          pwdata[LEVEL_W-1:0] > LEVEL_MAX;
 
-  assign value_invalid = guard_invalid || config_invalid;
+  assign value_invalid = guard_invalid || config_invalid || level_invalid;
   assign strobe_invalid = pstrb != 4'hF;
   assign latch_error    = !map_hit ||
                           (pwrite && (strobe_invalid || map_access == ACCESS_RO || value_invalid));
@@ -591,7 +619,13 @@ module kcf_regs #(
         ADDR_DP_ENABLE: ctl_shadow.enable <= wdata_q[0];
         ADDR_DP_THRESHOLD: ctl_shadow.threshold <= wdata_q[THR_W-1:0];
         ADDR_DP_GUARD: ctl_shadow.guard <= wdata_q[GUARD_W-1:0];
-        default: ;
+        default: begin
+          for (int i = 0; i < ITERATIONS; i++) begin
+            if (addr_q[7:0] == {ROW_DP_LEVEL, 2'(i), 2'b00}) begin
+              ctl_shadow.level[i] <= wdata_q[LEVEL_W-1:0];
+            end
+          end
+        end
       endcase
     end
   end

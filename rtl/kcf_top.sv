@@ -208,8 +208,9 @@ module kcf_top #(
 
   for (genvar iter = 0; iter < ITERS; iter++) begin : g_iter
     kcf_iteration #(
-        .CFG    (CFG),
-        .IS_LAST(iter == ITERS - 1)
+        .CFG      (CFG),
+        .ITERATION(iter),
+        .IS_LAST  (iter == ITERS - 1)
     ) u_iteration (
         .clk       (clk),
         .rst_n     (rst_n_sync),

@@ -113,6 +113,7 @@ module kcf_window #(
         next_ctx.enable     = ctl_shadow.enable;
         next_ctx.threshold  = ctl_shadow.threshold;
         next_ctx.guard      = ctl_shadow.guard;
+        next_ctx.level      = ctl_shadow.level;
         next_ctx.bank       = ~active_bank_q;
         next_ctx.bank_valid = 1'b1;
       end
@@ -120,6 +121,7 @@ module kcf_window #(
         next_ctx.enable     = ctl_shadow.enable;
         next_ctx.threshold  = ctl_shadow.threshold;
         next_ctx.guard      = ctl_shadow.guard;
+        next_ctx.level      = ctl_shadow.level;
         next_ctx.bank       = active_bank_q;
         next_ctx.bank_valid = 1'b0;
       end
@@ -127,6 +129,7 @@ module kcf_window #(
         next_ctx.enable     = ctl_active.enable;
         next_ctx.threshold  = ctl_active.threshold;
         next_ctx.guard      = ctl_active.guard;
+        next_ctx.level      = ctl_active.level;
         next_ctx.bank       = ~active_bank_q;
         next_ctx.bank_valid = 1'b1;
       end

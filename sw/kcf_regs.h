@@ -72,6 +72,8 @@
 #define KCF_SLOT_ENERGY(s)              (0x300u + 4u * (unsigned)(s))
 
 /* Iteration i, 0 to KCF_ITERATIONS - 1 */
+#define KCF_DP_LEVEL(i)                 (0x070u + 4u * (unsigned)(i))
+#define KCF_ACT_LEVEL(i)                (0x080u + 4u * (unsigned)(i))
 #define KCF_ACCEPTED_LAST(i)            (0x500u + 32u * (unsigned)(i))
 #define KCF_MERGED_LAST(i)              (0x504u + 32u * (unsigned)(i))
 #define KCF_DROPPED_LAST(i)             (0x508u + 32u * (unsigned)(i))
@@ -143,6 +145,10 @@
 #define KCF_GUARD_SHIFT                 0u
 #define KCF_GUARD_MASK                  0x0000007Fu
 
+/* DP_LEVEL and ACT_LEVEL, Q1.15 */
+#define KCF_LEVEL_SHIFT                 0u
+#define KCF_LEVEL_MASK                  0x0000FFFFu
+
 /* FAIR_STEP Q0.16, FAIR_FLOOR and FAIR_CEILING Q5.11 signed */
 #define KCF_FAIR_STEP_SHIFT             0u
 #define KCF_FAIR_STEP_MASK              0x0000FFFFu
@@ -212,6 +218,8 @@
 #define KCF_ACT_ENABLE_RESET            0x00000000u
 #define KCF_ACT_THRESHOLD_RESET         0x00008000u
 #define KCF_ACT_GUARD_RESET             0x00000010u
+#define KCF_DP_LEVEL_RESET(i)           ((unsigned)(i) < 2u ? 0x0000799Au : 0x00008000u)
+#define KCF_ACT_LEVEL_RESET(i)          KCF_DP_LEVEL_RESET(i)
 #define KCF_FAIR_STEP_RESET             0x00002000u
 #define KCF_FAIR_FLOOR_RESET            0x0000E000u
 #define KCF_FAIR_CEILING_RESET          0x00002000u
