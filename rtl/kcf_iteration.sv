@@ -5,6 +5,7 @@
 
 module kcf_iteration #(
     parameter kcf_pkg::kcf_cfg_t CFG        = kcf_pkg::KCF_CFG,
+    parameter int unsigned       ITERATION  = 0,
     parameter bit                IS_LAST    = 1'b0,
     parameter type               peak_t     = kcf_pkg::kcf_peak_t,
     parameter type               req_t      = kcf_pkg::kcf_excess_req_t,
@@ -57,9 +58,10 @@ module kcf_iteration #(
   );
 
   kcf_alloc #(
-      .CFG   (CFG),
-      .peak_t(peak_t),
-      .req_t (req_t)
+      .CFG      (CFG),
+      .ITERATION(ITERATION),
+      .peak_t   (peak_t),
+      .req_t    (req_t)
   ) u_alloc (
       .clk      (clk),
       .rst_n    (rst_n),

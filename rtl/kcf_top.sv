@@ -218,6 +218,7 @@ module kcf_top #(
   for (genvar iter = 0; iter < ITERS; iter++) begin : g_iter
     kcf_iteration #(
         .CFG       (CFG),
+        .ITERATION (iter),
         .IS_LAST   (iter == ITERS - 1),
         .pulse_wr_t(kcf_pulse_wr_t)
     ) u_iteration (
