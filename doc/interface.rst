@@ -141,7 +141,8 @@ Reset returns the block to the following state:
 
 * every register takes its reset value from the register map,
 * the carrier table in force has every carrier disabled,
-* the datapath controls in force have the enable bit clear,
+* the datapath controls in force have the enable bit clear and the levels of
+  the register map,
 * both pulse banks are invalid, and no window has a valid bank until a commit
   has built one,
 * every generator is idle, every reservation is released, and the log weights
@@ -234,21 +235,48 @@ Merging and acceptance
 
 Qualified peaks are processed in order of their detection index m. A peak is
 ignored entirely when its window's enable bit is clear or its window has no
-valid bank. Otherwise it is merged when m - m_last <= G, where m_last is the
-detection index of the last accepted peak of the same iteration and G is the
-guard of the peak's window. A merged peak has no further effect. Any other
-peak is accepted and becomes the new m_last, whether or not it gets a
-generator. After reset no peak has been accepted, so the first peak is never
-merged.
+valid bank. In the first iteration a guarded peak is ignored in the same way,
+so the first iteration only sees peaks that pass the full guard.
+
+Two detection indices are kept per iteration. m_last is the index of the last
+accepted primary peak, and m_start is the index of the last peak that got a
+generator. A peak is primary when it is not guarded and m - m_last > G, where
+G is the guard of the peak's window. Every other peak is secondary. The rules
+below are applied in order.
+
+1. A peak with m - m_start <= 4 is merged.
+2. A primary peak is accepted and becomes the new m_last, whether or not it
+   gets a generator.
+3. A secondary peak of the second or a later iteration is accepted when more
+   than three generators of its iteration are free for its beat. It takes a
+   generator but leaves m_last unchanged.
+4. Any other secondary peak is merged.
+
+A merged peak has no further effect. After reset no peak has been accepted or
+started, so the first peak of an iteration is primary and never merged.
+
+A secondary peak is one that the guard would have passed over. It is a
+smaller local maximum followed by a larger one within G, or a peak within G
+after an accepted one. Its own pulse is needed because the main lobe of the
+pulse of a band-filling carrier set is about two samples wide, far narrower
+than the guards that generator capacity requires. The reserve of three free
+generators keeps the drop rate of primary peaks at that of the full guard.
+
+Two peaks of one beat lie at most three positions apart. When the first gets
+a generator the second is merged by rule 1, and when the first is dropped no
+generator is free for the second, so at most one peak per beat gets a
+generator.
 
 Generators
 ==========
 
-An accepted peak takes the lowest-numbered free generator of its iteration.
-With no free generator it is dropped, and it is counted as both accepted and
-dropped. A generator assigned to a peak of beat b cannot be assigned again to
-a peak of an earlier beat than b + B, with B = 129 in the large build and 255
-in the small build. It is free for a peak of beat b + B and later.
+An accepted primary peak takes the lowest-numbered free generator of its
+iteration. With no free generator it is dropped, and it is counted as both
+accepted and dropped. An accepted secondary peak always finds a free generator
+and takes the lowest-numbered one. A generator assigned to a peak of beat b
+cannot be assigned again to a peak of an earlier beat than b + B, with B = 129
+in the large build and 255 in the small build. It is free for a peak of beat
+b + B and later, and this is also the count of free generators for rule 3.
 
 Each generator holds its pulse bank from its assignment until its last tap has
 left the generator. A bank that any generator holds, or that a window with
@@ -259,13 +287,15 @@ Correction
 **********
 
 For every accepted peak that got a generator the iteration computes a complex
-correction c from the detection samples d[m-1], d[m] and d[m+1] and the
-threshold T of the peak's window. In real arithmetic it is
-c = x (1 - T / \|x\|), where x is the detection sample d[m] scaled to the
+correction c from the detection samples d[m-1], d[m] and d[m+1] and the target
+threshold T', which is the threshold T of the peak's window scaled by the
+level of the iteration in that window. In real arithmetic it is
+c = x (1 - T' / \|x\|), where x is the detection sample d[m] scaled to the
 height of a parabola through the squared magnitudes of the three detection
-samples. The correction is a 19-bit signed number per component with LSB
-2^-16. Its error against the real-arithmetic value, saturated per component
-to the output range, is below 2^-15 for every input.
+samples, with its excess over \|d[m]\|^2 doubled. The correction is a 19-bit
+signed number per component with LSB 2^-16. Its error against the
+real-arithmetic value, saturated per component to the output range, is below
+2^-15 for every input.
 
 .. include:: numerics_excess.rst
 

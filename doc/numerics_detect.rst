@@ -66,18 +66,26 @@ Position m is a qualified peak when all three conditions below hold. T2 and
 the guard G are those of the window of the beat that holds sample
 floor(m / 2), which is the beat of position m.
 
-1. e[m] > T2, or 8 D (T2 - e[m]) < (e[m+1] - e[m-1])^2 with
+1. e[m] > T2, or 4 D (T2 - e[m]) < (e[m+1] - e[m-1])^2 with
    D = 2 e[m] - e[m-1] - e[m+1].
 2. e[m] > e[m-1].
-3. e[m] >= e[m+j] for every j from 1 to G.
+3. e[m] >= e[m+j] for every j from 1 to 4.
 
 Every term of condition 1 is an exact signed integer. Its second half is the
-division-free form of the test that the vertex of the parabola through
-e[m-1], e[m] and e[m+1] lies above T2, so a peak that falls between two
-detection samples qualifies when its refined height exceeds the threshold.
-Condition 3 looks forward only. The later of two peaks closer than G can
-therefore qualify as well, and merging them is left to allocation. Two
-neighbouring positions never both qualify.
+division-free form of the test that the parabola through e[m-1], e[m] and
+e[m+1], with its excess over e[m] doubled, has its vertex above T2. The
+excess is doubled because the power of a signal that fills plus and minus
+0.45 Fs is close to critically sampled on the detection grid. For such a
+signal the plain parabola recovers only 0.42 to 0.55 of the true excess of a
+peak that lies between detection samples, and the peak would be corrected to
+about 0.3 dB above T. For narrow carrier sets the excess is small, so the
+doubling costs little there.
+
+A qualified position is guarded when e[m+j] > e[m] for some j from 5 to G.
+With G = 4 no position is guarded. Condition 3 and the guard look forward
+only. The later of two peaks closer than G can therefore qualify as well, and
+merging them is left to allocation. Two neighbouring positions never both
+qualify.
 
 G lies between 4 and 64. A guard outside that range, which the registers
 refuse, is taken as the nearest limit.
@@ -114,6 +122,7 @@ Field       Bits    Content
 valid       1       The slot holds a qualified peak
 win         1       Window parity of beat b
 pos         2       Position p of the peak in beat b
+guarded     1       The peak is guarded
 prev        36      d[m-1], I then Q, 18 bits each
 center      36      d[m]
 next        36      d[m+1]
@@ -127,7 +136,9 @@ depend on G. The maxima of 2, 4, 8 and 16 consecutive powers are formed as the
 stream passes, and the G positions after m are covered by up to three blocks
 of 16, up to three blocks of 4 and one to four single positions. With
 G - 1 = 16a + 4b + c, these are a blocks of 16, b blocks of 4 and c + 1
-single positions, in that order.
+single positions, in that order. Condition 3 is the block of 4 at m + 1. Once
+it holds, a position is guarded exactly when some power among m + 1 to m + G
+exceeds e[m], so the guarded bit is the inverse of the full guard test.
 
 Reset
 =====

@@ -14,19 +14,35 @@ generator index, pulse bank, lane position and window marker of the peak pass
 through unchanged. The pipeline advances only on the pipeline enable, so
 backpressure never changes a result.
 
+The correction aims at the target threshold T' of the peak, which is the
+threshold T of the peak's window scaled by the level L of the peak's
+iteration in that window (ACT_LEVEL). Detection still compares against T, so
+a peak that qualifies is brought below T by the margin that L sets. A level
+below 1 in the early iterations leaves fewer residual peaks for the later
+ones, and the last iteration can use 1 to keep the output close to T. In
+integer form, with T in LSB 2^-16 and L in LSB 2^-15, the target is::
+
+  T' = min(65535, (T * L + 2^14) >> 15)
+
+T' has the format of T. The product is formed in the first stages of the
+pipeline, alongside the energies, and T' is only needed in the gain step, so
+the latency does not depend on it.
+
 The real-arithmetic definition of the correction is the following. With
 e_j = dI_j^2 + dQ_j^2 for the detection samples d[m-1], d[m] and d[m+1], the
-parabola height is eh = e_m + a^2 / (8 D) with a = e_{m+1} - e_{m-1} and
-D = 2 e_m - e_{m-1} - e_{m+1}. It is replaced by e_m when D <= 0 and limited
-to at most 1.25 e_m. The correction is c = (d[m] / \|d[m]\|) (sqrt(eh) - T),
-and it is zero when sqrt(eh) <= T or e_m = 0. A qualified peak always has
-D > 0 and eh <= 1.25 e_m, and the other cases exist only to give every input
-a defined result.
+height is eh = e_m + a^2 / (4 D) with a = e_{m+1} - e_{m-1} and
+D = 2 e_m - e_{m-1} - e_{m+1}. This is the vertex of the parabola through the
+three energies with its excess over e_m doubled, as in the peak rule. It is
+replaced by e_m when D <= 0 and limited to at most 1.25 e_m. The correction
+is c = (d[m] / \|d[m]\|) (sqrt(eh) - T'), with T' as a number in units of
+full scale (T' / 2^16), and it is zero when sqrt(eh) <= T' or e_m = 0. A
+qualified peak always has D > 0, and the other cases exist only to give every
+input a defined result.
 
 The hardware does not follow this formula literally. It writes the
 correction as c = d[m] g with the gain
 
-  g = sqrt(1 + u) - T / \|d[m]\|,  u = a^2 / (8 D e_m),
+  g = sqrt(1 + u) - T' / \|d[m]\|,  u = a^2 / (4 D e_m),
 
 where u is limited to 1/4 (the same limit as eh <= 1.25 e_m) and g to
 g >= 0. The gain never exceeds sqrt(1.25), so it has a fixed-point format,
@@ -52,7 +68,10 @@ Ib, Qb     18-bit signed    2^-15    Detection sample d[m-1]
 Ic, Qc     18-bit signed    2^-15    Detection sample d[m]
 Ia, Qa     18-bit signed    2^-15    Detection sample d[m+1]
 T          16-bit unsigned  2^-16    Threshold of the peak's window
+L          16-bit unsigned  2^-15    Level of the peak's iteration
 =========  ===============  =======  ==================================
+
+T' is formed from T and L as given above.
 
 Energies and parabola terms
 ---------------------------
@@ -111,7 +130,7 @@ M lies in [2^36, 2^37), so the table index is 0 to 63, and v2 approximates
 Parabola excess
 ---------------
 
-A is normalized, and u = a^2 / (8 D E1) is formed as the square of A times
+A is normalized, and u = a^2 / (4 D E1) is formed as the square of A times
 the reciprocal square root of E1, times the reciprocal of D. U is u in units
 of 2^-24, limited to 2^22 (u = 1/4)::
 
@@ -120,12 +139,13 @@ of 2^-24, limited to 2^22 (u = 1/4)::
   X  = ((H >> 11) * y2) >> 24
   X2 = (X * X) >> 24
   Q  = (X2 * v2) >> 24
-  s  = w + 2k - 2j - 3
+  s  = w + 2k - 2j - 2
   U  = 2^22                       if s > 0
   U  = min(2^22, Q >> (-s))       if s <= 0
 
 For s <= 0 the shift Q >> (-s) is floor(Q / 2^(-s)), which is zero for any
-shift of 26 or more.
+shift of 26 or more. Q lies in [2^21, 2^26), so U reaches its limit for every
+s >= 0 as well.
 
 Square root of 1 + u
 --------------------
@@ -144,10 +164,10 @@ in segment 31 with x = 2^16.
 Gain
 ----
 
-The threshold term T y2 is aligned to the LSB of F, and the gain G is the
+The threshold term T' y2 is aligned to the LSB of F, and the gain G is the
 difference, limited to zero::
 
-  P  = T * y2
+  P  = T' * y2
   Y  = P >> (16 - k)              if k <= 16
   Y  = P << 1                     if k = 17
   G  = F - Y                      if F > Y

@@ -66,6 +66,8 @@ Address       Name                 Type    Reset          Content
 0x060         PULSE_CENTER         RO      0              Center tap of the last built pulse, I in bits
                                                           15 to 0 and Q in bits 31 to 16
 0x064         WINDOW_COUNT         RO      0              Windows whose statistics were published
+0x070 + 4i    DP_LEVEL[i]          SH      see below      Bits 15 to 0 level of iteration i, Q1.15
+0x080 + 4i    ACT_LEVEL[i]         RO      see below      Level in force
 0x100 + 16k   CAR_OFFSET[k]        SH      0              Carrier offset, signed, units of Fs / 2^32
 0x104 + 16k   CAR_CONFIG[k]        SH      0              Bit 0 enable, bits 11 to 8 prototype slot
 0x108 + 16k   CAR_BUDGET[k]        SH      0x1000         Bits 15 to 0 EVM budget, LSB 2^-16
@@ -100,6 +102,23 @@ Bits     Field
 20:16    Prototype slots
 =======  =====================================
 
+The level of iteration i is the fraction of the threshold that the
+corrections of that iteration aim at. Detection always compares against the
+threshold itself. The reset values of DP_LEVEL and ACT_LEVEL are given in the
+table below. They were chosen on one set of simulated OFDM seeds with carriers
+filling the band and checked on another.
+
+=========  ========  =====
+Iteration  Reset     Level
+=========  ========  =====
+0          0x799A    0.950
+1          0x799A    0.950
+2          0x8000    1.000
+=========  ========  =====
+
+Every 16-bit value is accepted. A level above 1 is allowed, and the target
+threshold then saturates at 0xFFFF.
+
 The FLAGS register holds the sticky flags of the table below. Each is set by
 its event and cleared by writing 1 to it.
 
@@ -119,8 +138,8 @@ Bit    Flag                Set when
 Commit
 ======
 
-Software writes the shadow registers (DP_ENABLE, DP_THRESHOLD, DP_GUARD and
-the carrier table) and then writes 1 to CTRL.COMMIT. While the commit is
+Software writes the shadow registers (DP_ENABLE, DP_THRESHOLD, DP_GUARD,
+DP_LEVEL and the carrier table) and then writes 1 to CTRL.COMMIT. While the commit is
 pending, CTRL.COMMIT reads 1 and every write to a shadow register returns
 ``pslverr``. The weights are normalized for the carriers enabled in the
 committed table, and the next pulse is built from that table, abandoning any

@@ -79,6 +79,8 @@ fair_swap          EVM-to-budget spread per window after a move and a budget cha
 fair_corners       Quiet window, zero power, missing report, new and single carriers
 fair_drift         Mean log weight of the carriers in use through power steps
 proto_release      Prototype slot released once a moved carrier's table is in force
+papr_mixed         PAPR target on carriers of 20 to 100 MHz across the band, no drop
+papr_edges         PAPR target on two 100 MHz carriers at the band edges, no drop
 =================  ==============================================================
 
 ************
@@ -132,6 +134,116 @@ leaves to the test.
 * A commit request and a window start that takes a complete pulse of a weight
   update can meet in one cycle. The order is free there, so the model flags
   the case and no test depends on it.
+
+*******************
+PAPR residual study
+*******************
+
+The peak rule, the correction and the allocation were changed after the
+study in this section, which split the residual of the PAPR target on
+carriers that fill plus and minus 0.45 Fs into its causes. It was run on the
+reference model alone with ``make papr_study``, which runs
+``kcf_tb +test=papr_full +estimate=16 +study=causes`` in both builds. The
+carrier sets and guards are those of papr_full, on the 16 OFDM seeds from
+1212, with T 7 dB above the RMS.
+
+Method
+======
+
+For each seed the testbench takes the input record and the pulse that the
+fixed-point model built and runs the algorithm again in double precision
+(``dv/tb/kcf_tb_study.cpp``). Switches remove one cause at a time with an
+oracle. The exact height is the peak of the band-limited input of the
+iteration, used both to qualify and to correct. The exact placement puts the
+pulse at the true peak, interpolated from the pulse taps. Further switches
+set the guard to 4 with nothing merged, give every accepted peak a generator,
+or add an iteration. Without switches the run reproduces the fixed-point
+model as it was before the change, with 7.53 dB from both over the 16 seeds in
+the large build and 7.66 dB from both over the first four seeds in the small
+build.
+
+Every output sample of the 4x-interpolated output above T + 0.3 dB is also
+assigned one cause from what the last iteration did there. Regrowth means the
+point was at or below T at the input of the last iteration. Otherwise the
+decision of the last iteration at the nearest local maximum gives the cause:
+the estimate stayed below T while the 4x peak was above, a larger power within
+G after it suppressed it, it was merged, it was dropped, or it was started and
+left above T by the height estimate or by the pulse placed off the peak,
+whichever shortfall is larger.
+
+Results
+=======
+
+The table below gives the 1e-4 point of the output, in dB above the RMS and
+as a mean over the 16 seeds, with the algorithm that was in force before the
+change and one cause removed at a time.
+
+==============================================  ======  ======
+Cause removed                                   Large   Small
+==============================================  ======  ======
+None                                            7.53    7.67
+Height estimate                                 7.24    7.55
+Pulse placement                                 7.50    7.61
+Height estimate and placement                   7.17    7.54
+Guard and merging (guard 4, no drop)            7.50    7.52
+Drops                                           7.53    7.67
+Regrowth of the last iteration (one more)       7.53    7.57
+==============================================  ======  ======
+
+The table below splits the output samples above T + 0.3 dB by cause, in
+units of 1e-4 of all output samples. The target needs a total below 1.
+
+==============================================  ======  ======
+Cause                                           Large   Small
+==============================================  ======  ======
+Height estimate, peak started                   2.79    3.31
+Height estimate, peak never qualified           0.87    0.47
+Guard, larger peak within G after               1.24    2.31
+Guard, merged after an accepted peak            0.58    1.42
+Pulse placement off the peak                    0.01    0.02
+Regrowth of the last iteration                  0       0
+Dropped peaks                                   0       0
+No decision within 1.5 samples                  0.23    0.27
+Total                                           5.72    7.79
+==============================================  ======  ======
+
+Against the 4x peak, the three-point power parabola was 0.057 dB low on
+average in the large build, with 1% of the started peaks more than 0.50 dB
+low and 99% less than 0.12 dB high. The small build gave 0.052, 0.50 and
+0.12 dB. Over a run the iterations of the large build started 3104, 2547 and
+2188 peaks and merged 871, 733 and 608, and those of the small build started
+2456 and 2170 and merged 1128 and 1026. 0.06 and 0.19 peaks were dropped per
+run, all in the first iteration.
+
+The height estimate was the main cause in both builds, and the guard was as
+large in the small build, where guard 64 is needed for generator capacity.
+Placement off the peak, drops and regrowth contributed almost nothing. The
+change therefore doubles the parabola excess, lets each iteration aim below
+T, and gives a generator to peaks that the guard passes over from the second
+iteration on.
+
+Figures after the change
+========================
+
+The values of the change (excess factor, levels, reserve, secondary guard)
+were chosen on the seeds from 1212 with ``+study=candidates`` and
+``+study=tune``. The table below gives the fixed-point model alone on the 16
+seeds from 9000, which played no part in the choice, as the mean and the
+largest 1e-4 point in dB and the mean drops per run
+(``kcf_tb +test=NAME +estimate=16 +seed=9000``).
+
+===========  =====================  =====================
+Test         Large                  Small
+===========  =====================  =====================
+papr_full    7.09, 7.11, 0.00       7.22, 7.26, 0.19
+papr         7.08, 7.11, 0.00       7.03, 7.06, 0.00
+papr_mixed   7.13, 7.15, 0.06       7.43, 7.49, 0.12
+papr_edges   7.13, 7.17, 0.00       7.46, 7.50, 0.00
+===========  =====================  =====================
+
+The small build misses the target on the mixed and the edge sets. With the
+exact height the edge pair still reaches 7.32 dB, and the mixed set needs a
+third iteration or every peak started without a reserve to reach 7.31 dB.
 
 **************
 Planted faults

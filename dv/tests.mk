@@ -53,7 +53,7 @@ $(TB_SMALL_BIN): $(TB_DEPENDS)
 # Runs
 # -----------------------------------------------------------------------------
 
-.PHONY: tb_large tb_small test_large test_small test
+.PHONY: tb_large tb_small test_large test_small test papr_study
 
 tb_large: $(TB_LARGE_BIN)
 
@@ -71,3 +71,8 @@ test:
 	@$(MAKE) --no-print-directory -j2 -f $(TB_ROOT)/dv/tests.mk tb_large tb_small
 	@TESTS="$(TESTS)" JOBS=$(TB_JOBS) bash $(TB_ROOT)/dv/tb/run_tests.sh \
 	  large $(TB_LARGE_BIN) small $(TB_SMALL_BIN)
+
+# Causes of the PAPR residual on band-filling carriers, model alone
+papr_study: $(TB_LARGE_BIN) $(TB_SMALL_BIN)
+	$(TB_LARGE_BIN) +test=papr_full +estimate=16 +study=causes
+	$(TB_SMALL_BIN) +test=papr_full +estimate=16 +study=causes

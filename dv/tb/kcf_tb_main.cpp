@@ -72,6 +72,7 @@ int main(int argc, char** argv) {
                                 seed};
     const std::string estimate = plusarg(argc, argv, "estimate");
     if (!estimate.empty()) context.estimate_seeds = std::atoi(estimate.c_str());
+    context.study = plusarg(argc, argv, "study");
     selected->body(context);
   } catch (const kcf_tb::TestFailure& failure) {
     std::printf("  %s\nFAIL %s\n", failure.what(), selected->name);

@@ -7,6 +7,7 @@
 #include <cmath>
 #include <cstdio>
 
+#include "kcf_tb_study.h"
 #include "kcf_tb_tests.h"
 
 namespace kcf_tb {
@@ -29,33 +30,60 @@ struct PaprPlan {
   const char* description;
 };
 
-// The outer carriers end within 1.3 MHz of 0.45 Fs. The guards were chosen
-// with +estimate=16, which runs the model alone on sixteen OFDM seeds of the
-// measured length: guard 40 in the large build dropped one peak in sixteen
-// runs, and guard 64 in the small build two, so 0.06 and 0.13 drops are
-// expected in a run. Smaller guards drop more (guard 32 gives 0.25 and 20
-// drops a run), and five or four carriers spread over the band gave no better
-// PAPR. The model itself puts the 1e-4 point 0.51 to 0.55 dB (large) and 0.63
-// to 0.70 dB (small) above the threshold with these sets, mostly between the
-// samples, so this test is a known failure of the target.
-PaprPlan papr_plan(Bench& bench) {
+enum class PaprSet { Full, Mixed, Edges };
+
+// The outer carriers end within 1.3 MHz of 0.45 Fs in every set. The guards
+// are those that keep the old drop figures of the full set, 40 in the large
+// build and 64 in the small one, and the expected drops are the mean of the
+// model alone over sixteen OFDM seeds (+estimate=16 from seed 9000).
+PaprPlan papr_plan(Bench& bench, PaprSet set = PaprSet::Full) {
   PaprPlan plan;
-  if (bench.config().lanes == 2) {
-    for (double center : {-392e6, -280e6, -168e6, -56e6, 56e6, 168e6, 280e6, 392e6}) {
-      plan.carriers.push_back(carrier_at(100, center));
-    }
-    plan.guard = 40;
-    plan.measured_windows = 8;
-    plan.expected_drops = 0.06;
-    plan.description = "eight 100 MHz carriers 112 MHz apart, -441 to 441 MHz";
-  } else {
-    for (double center : {-172e6, -57.3e6, 57.3e6, 172e6}) {
-      plan.carriers.push_back(carrier_at(100, center));
-    }
-    plan.guard = 64;
-    plan.measured_windows = 16;
-    plan.expected_drops = 0.13;
-    plan.description = "four 100 MHz carriers 114.7 MHz apart, -221 to 221 MHz";
+  const bool large = bench.config().lanes == 2;
+  plan.guard = large ? 40 : 64;
+  plan.measured_windows = large ? 8 : 16;
+  switch (set) {
+    case PaprSet::Full:
+      if (large) {
+        for (double center : {-392e6, -280e6, -168e6, -56e6, 56e6, 168e6, 280e6, 392e6}) {
+          plan.carriers.push_back(carrier_at(100, center));
+        }
+        plan.expected_drops = 0.0;
+        plan.description = "eight 100 MHz carriers 112 MHz apart, -441 to 441 MHz";
+      } else {
+        for (double center : {-172e6, -57.3e6, 57.3e6, 172e6}) {
+          plan.carriers.push_back(carrier_at(100, center));
+        }
+        plan.expected_drops = 0.19;
+        plan.description = "four 100 MHz carriers 114.7 MHz apart, -221 to 221 MHz";
+      }
+      break;
+    case PaprSet::Mixed:
+      if (large) {
+        const int widths[8] = {100, 40, 100, 20, 60, 100, 80, 100};
+        const double centers[8] = {-391.9e6, -281.4e6, -170.9e6, -70.3e6,
+                                   10.3e6,   130.9e6,  261.4e6,  391.9e6};
+        for (int k = 0; k < 8; ++k) plan.carriers.push_back(carrier_at(widths[k], centers[k]));
+        plan.expected_drops = 0.0;
+        plan.description = "eight carriers of 20 to 100 MHz 42 MHz apart, -441 to 441 MHz";
+      } else {
+        const int widths[4] = {20, 100, 60, 100};
+        const double centers[4] = {-210.8e6, -96.9e6, 37.0e6, 170.9e6};
+        for (int k = 0; k < 4; ++k) plan.carriers.push_back(carrier_at(widths[k], centers[k]));
+        plan.expected_drops = 0.0;
+        plan.description = "four carriers of 20 to 100 MHz 56 MHz apart, -220 to 220 MHz";
+      }
+      break;
+    case PaprSet::Edges:
+      if (large) {
+        plan.carriers = {carrier_at(100, -391.9e6), carrier_at(100, 391.9e6)};
+        plan.expected_drops = 0.0;
+        plan.description = "two 100 MHz carriers at -392 and 392 MHz";
+      } else {
+        plan.carriers = {carrier_at(100, -170.9e6), carrier_at(100, 170.9e6)};
+        plan.expected_drops = 0.0;
+        plan.description = "two 100 MHz carriers at -171 and 171 MHz";
+      }
+      break;
   }
   return plan;
 }
@@ -79,32 +107,97 @@ std::string drops_by_iteration(const std::vector<kcf::PeakEvent>& peaks, int ite
 }
 
 // =============================================================================
-// papr_full
+// Residual study
 // =============================================================================
 
+StudyRecord study_record(Scenario& scenario, Replay& replay, size_t first, size_t end) {
+  StudyRecord record;
+  const OfdmSource& source = scenario.source();
+  for (size_t n = 0; n < source.length(); ++n) {
+    record.input.emplace_back(source.i()[n] / 32768.0, source.q()[n] / 32768.0);
+  }
+  record.first = first;
+  record.end = end;
+  for (const kcf::BuildRecord& build : replay.model().builds()) {
+    if (build.abandoned) continue;
+    for (int u = -255; u <= 254; ++u) {
+      const int phase = u & 1;
+      const kcf::Sample tap = build.pulse.taps[phase][(u + 254 + phase) / 2];
+      record.pulse.emplace_back(tap.i / 16384.0, tap.q / 16384.0);
+    }
+    break;
+  }
+  return record;
+}
+
+void report_study(Bench& bench, StudyInput& study) {
+  char text[240];
+  std::vector<double>& error = study.height_error_db;
+  std::sort(error.begin(), error.end());
+  if (!error.empty()) {
+    auto at = [&](double q) { return error[static_cast<size_t>(q * (error.size() - 1))]; };
+    double mean = 0.0;
+    for (double value : error) mean += value;
+    mean /= error.size();
+    std::snprintf(text, sizeof text,
+                  "height estimate over the 4x peak, %zu started peaks: mean %.3f dB, "
+                  "1%% %.3f, 10%% %.3f, 50%% %.3f, 90%% %.3f, 99%% %.3f dB",
+                  error.size(), mean, at(0.01), at(0.1), at(0.5), at(0.9), at(0.99));
+    bench.note(text);
+  }
+  for (const StudyResult& result : study.results) {
+    std::snprintf(text, sizeof text,
+                  "%-44s PAPR mean %.2f dB, worst %.2f dB, over T+0.3 dB %.2e",
+                  result.name.c_str(), result.papr_mean, result.papr_worst,
+                  result.over_fraction);
+    bench.note(text);
+    std::string counts = "    per run by iteration: started/merged/dropped/underrated";
+    for (int i = 0; i < study.config.iterations + 1; ++i) {
+      std::snprintf(text, sizeof text, " %.0f/%.0f/%.2f/%.0f", result.started[i],
+                    result.merged[i], result.dropped[i], result.underrated[i]);
+      counts += text;
+    }
+    bench.note(counts);
+    for (const auto& entry : result.split) {
+      std::snprintf(text, sizeof text, "    %-36s %.2e of 4x samples", entry.first.c_str(),
+                    entry.second / result.measured);
+      bench.note(text);
+    }
+  }
+}
+
+}  // namespace
+
 // Model alone over several OFDM seeds, for choosing the plan
-void estimate_papr(TestContext& context, const Setup& setup, const PaprPlan& plan) {
+void estimate_papr(TestContext& context, const Setup& setup, int measured_windows) {
   Bench& bench = context.bench;
   const int lanes = bench.config().lanes;
   double drop_sum = 0.0;
   double papr_sum = 0.0;
   double worst = 0.0;
+  StudyInput study;
+  study.config = bench.config();
+  study.which = context.study;
+  study.threshold_db = setup.threshold_db;
+  study.guard = setup.guard;
   for (int s = 0; s < context.estimate_seeds; ++s) {
     TestContext seeded{bench, context.prototype_file, context.seed + s};
     Scenario scenario(seeded, setup);
     Replay replay(scenario, true);
     const uint64_t symbol_beats = scenario.source().symbol_length() / lanes;
     std::vector<uint64_t> markers;
-    for (int w = 0; w <= plan.measured_windows; ++w) markers.push_back(w * symbol_beats);
-    replay.push_until((plan.measured_windows + 1) * symbol_beats, markers);
+    for (int w = 0; w <= measured_windows; ++w) markers.push_back(w * symbol_beats);
+    replay.push_until((measured_windows + 1) * symbol_beats, markers);
     replay.flush();
 
     const std::vector<Complex>& output = replay.output();
     const std::vector<Complex> measured(
         output.begin() + symbol_beats * lanes,
-        output.begin() + (plan.measured_windows + 1) * symbol_beats * lanes);
+        output.begin() + (measured_windows + 1) * symbol_beats * lanes);
     const double papr = measure_papr_db(measured, kPaprProbability);
     const std::vector<kcf::PeakEvent>& peaks = replay.model().peaks();
+    if (!context.study.empty()) study.records.push_back(study_record(scenario, replay, symbol_beats * lanes,
+                                                            (measured_windows + 1) * symbol_beats * lanes));
     drop_sum += total_drops(peaks);
     papr_sum += papr;
     worst = std::max(worst, std::fabs(papr - setup.threshold_db));
@@ -121,13 +214,24 @@ void estimate_papr(TestContext& context, const Setup& setup, const PaprPlan& pla
                 "mean %.2f drops and %.2f dB PAPR per run, largest distance %.2f dB",
                 drop_sum / context.estimate_seeds, papr_sum / context.estimate_seeds, worst);
   bench.note(text);
+  if (context.study.empty()) return;
+
+  TestContext first{bench, context.prototype_file, context.seed};
+  Scenario scenario(first, setup);
+  study.threshold = scenario.threshold_code(setup.threshold_db) / 65536.0;
+  study_papr(study);
+  report_study(bench, study);
 }
 
-}  // namespace
+// =============================================================================
+// papr_full, papr_mixed and papr_edges
+// =============================================================================
 
-void test_papr_full(TestContext& context) {
+namespace {
+
+void run_papr_set(TestContext& context, PaprSet set) {
   Bench& bench = context.bench;
-  const PaprPlan plan = papr_plan(bench);
+  const PaprPlan plan = papr_plan(bench, set);
   Setup setup;
   setup.carriers = plan.carriers;
   setup.rms_dbfs = -13.0;
@@ -139,7 +243,7 @@ void test_papr_full(TestContext& context) {
                 plan.description, plan.guard, plan.expected_drops);
   bench.note(text);
   if (context.estimate_seeds > 0) {
-    estimate_papr(context, setup, plan);
+    estimate_papr(context, setup, plan.measured_windows);
     return;
   }
 
@@ -169,6 +273,14 @@ void test_papr_full(TestContext& context) {
     bench.fail("output PAPR not within 0.3 dB of the threshold");
   }
 }
+
+}  // namespace
+
+void test_papr_full(TestContext& context) { run_papr_set(context, PaprSet::Full); }
+
+void test_papr_mixed(TestContext& context) { run_papr_set(context, PaprSet::Mixed); }
+
+void test_papr_edges(TestContext& context) { run_papr_set(context, PaprSet::Edges); }
 
 // =============================================================================
 // accuracy

@@ -948,12 +948,16 @@ void test_papr(TestContext& context) {
   setup.rms_dbfs = -13.0;
   setup.threshold_db = 7.0;
   setup.guard = large ? 32 : 24;
+  const int windows = large ? 9 : 17;
+  if (context.estimate_seeds > 0) {
+    estimate_papr(context, setup, windows - 1);
+    return;
+  }
   Scenario scenario(context, setup);
   scenario.configure();
 
   // At least 2.5e5 samples measured after the first window
   const int symbol_beats = scenario.source().symbol_length() / bench.config().lanes;
-  const int windows = large ? 9 : 17;
   for (int w = 0; w < windows; ++w) scenario.queue_window(symbol_beats);
   scenario.run_windows();
   scenario.finish();
@@ -1113,6 +1117,8 @@ const std::vector<TestCase>& test_list() {
       {"fair_corners", 2424, test_fair_corners},
       {"fair_drift", 2525, test_fair_drift},
       {"proto_release", 2626, test_proto_release},
+      {"papr_mixed", 2727, test_papr_mixed},
+      {"papr_edges", 2828, test_papr_edges},
   };
   return tests;
 }

@@ -23,6 +23,7 @@ struct TestContext {
   std::string prototype_file;
   uint64_t seed;
   int estimate_seeds = 0;  // +estimate=N, runs the bare model on N seeds instead
+  std::string study;       // +study=causes|candidates|all, with +estimate
 };
 
 struct TestCase {
@@ -171,6 +172,9 @@ void check_exact_latency(Bench& bench, uint64_t first, uint64_t last);
 // =============================================================================
 
 void test_papr_full(TestContext& context);
+void test_papr_mixed(TestContext& context);
+void test_papr_edges(TestContext& context);
+void estimate_papr(TestContext& context, const Setup& setup, int measured_windows);
 void test_accuracy(TestContext& context);
 void test_burst_all(TestContext& context);
 void test_straddle(TestContext& context);
