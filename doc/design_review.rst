@@ -188,3 +188,63 @@ The cases of the second reading are listed in the table below.
        published when the next window's first beat leaves the last
        iteration.
      - ``stats_windows`` and ``edge_cycles``
+
+*********************************
+Peak rule and allocation change
+*********************************
+
+The change to the peak rule, the correction target and the allocation of
+secondary peaks was reviewed in the same way before its RTL. The cases are
+listed in the table below. Tests named ``model`` are cases of the model
+self-test (``make -C dv/model check``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A primary peak two to four positions after a secondary start is
+       merged and leaves m_last behind, so later peaks that the guard would
+       pass over become primary and skip the reserve.
+     - Medium
+     - A primary peak merged next to a start still becomes m_last.
+     - ``model`` allocation_random, secondary and reserve
+   * - P2
+     - The PAPR figures counted runs with dropped peaks, and secondary
+       starts doubled the drops of the small build.
+     - High
+     - A run with a drop fails and is left out of the PAPR figures. Every
+       PAPR test states its expected drops and fails on a drop. The reserve
+       was raised on the tuning seeds, and 4 missed the small-build target,
+       so it stays at 3.
+     - ``papr_full``, ``papr_mixed``, ``papr_edges``
+   * - P3
+     - The small mixed-width set was described as reaching past plus and
+       minus 0.45 Fs, and the new tests stated no guard.
+     - Medium
+     - The sets are placed by nominal channel width inside the band, and
+       every PAPR test states its guard.
+     - ``papr_mixed``, ``papr_edges``
+   * - P4
+     - A level above 1 starts generators with a zero correction.
+     - Low
+     - DP_LEVEL refuses values above 0x8000.
+     - ``model`` registers, ``regs``
+   * - P5
+     - Guarded peaks of the first iteration were neither accepted nor merged,
+       which breaks the count of eligible peaks.
+     - Low
+     - The first iteration merges them, so every qualified peak of an
+       enabled window with a bank is counted once.
+     - ``model`` secondary and allocation_random
+   * - P6
+     - The reset state of m_start was not defined.
+     - Low
+     - m_start and m_last have valid bits that reset clears.
+     - ``model`` early_peak
+

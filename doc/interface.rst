@@ -235,25 +235,30 @@ Merging and acceptance
 
 Qualified peaks are processed in order of their detection index m. A peak is
 ignored entirely when its window's enable bit is clear or its window has no
-valid bank. In the first iteration a guarded peak is ignored in the same way,
-so the first iteration only sees peaks that pass the full guard.
+valid bank. An ignored peak is not counted and changes no state.
 
-Two detection indices are kept per iteration. m_last is the index of the last
-accepted primary peak, and m_start is the index of the last peak that got a
-generator. A peak is primary when it is not guarded and m - m_last > G, where
-G is the guard of the peak's window. Every other peak is secondary. The rules
-below are applied in order.
+Two detection indices are kept per iteration, each with a valid bit that
+reset clears. m_last is the index of the last primary peak, and m_start is
+the index of the last peak that got a generator. A peak is primary when it is
+not guarded and either m_last is not valid or m - m_last > G, where G is the
+guard of the peak's window. Every other peak is secondary. The rules below
+are applied in order.
 
-1. A peak with m - m_start <= 4 is merged.
+1. A peak with m_start valid and m - m_start <= 4 is merged. When it is
+   primary it still becomes the new m_last.
 2. A primary peak is accepted and becomes the new m_last, whether or not it
    gets a generator.
 3. A secondary peak of the second or a later iteration is accepted when more
    than three generators of its iteration are free for its beat. It takes a
-   generator but leaves m_last unchanged.
-4. Any other secondary peak is merged.
+   generator and leaves m_last unchanged.
+4. Any other secondary peak is merged. In the first iteration this includes
+   every guarded peak, so the first iteration starts exactly the peaks that
+   pass the full guard.
 
-A merged peak has no further effect. After reset no peak has been accepted or
-started, so the first peak of an iteration is primary and never merged.
+Every qualified peak that is not ignored is therefore counted once, as
+accepted or as merged. A merged peak has no other effect than the update of
+rule 1. After reset neither index is valid, so the first peak of an iteration
+that is not guarded is primary and never merged.
 
 A secondary peak is one that the guard would have passed over. It is a
 smaller local maximum followed by a larger one within G, or a peak within G

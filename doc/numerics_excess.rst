@@ -22,9 +22,9 @@ below 1 in the early iterations leaves fewer residual peaks for the later
 ones, and the last iteration can use 1 to keep the output close to T. In
 integer form, with T in LSB 2^-16 and L in LSB 2^-15, the target is::
 
-  T' = min(65535, (T * L + 2^14) >> 15)
+  T' = (T * L + 2^14) >> 15
 
-T' has the format of T. The product is formed in the first stages of the
+L is at most 0x8000, so T' never exceeds T and has the format of T. The product is formed in the first stages of the
 pipeline, alongside the energies, and T' is only needed in the gain step, so
 the latency does not depend on it.
 

@@ -116,9 +116,6 @@ Iteration  Reset     Level
 2          0x8000    1.000
 =========  ========  =====
 
-Every 16-bit value is accepted. A level above 1 is allowed, and the target
-threshold then saturates at 0xFFFF.
-
 The FLAGS register holds the sticky flags of the table below. Each is set by
 its event and cleared by writing 1 to it.
 
@@ -149,7 +146,8 @@ together, and CTRL.COMMIT clears. A commit whose table has no enabled carrier
 needs no build. It takes effect at the next window start, and that window has
 no valid bank.
 
-A write to DP_GUARD with bits 6 to 0 outside 4 to 64 returns ``pslverr``. A
+A write to DP_GUARD with bits 6 to 0 outside 4 to 64 returns ``pslverr``, and
+so does a write to DP_LEVEL with bits 15 to 0 above 0x8000. A
 write to CAR_CONFIG with a slot number beyond the build returns ``pslverr``.
 
 A build is in progress, and STATUS.BUILDING reads 1, from the commit or weight

@@ -79,8 +79,8 @@ fair_swap          EVM-to-budget spread per window after a move and a budget cha
 fair_corners       Quiet window, zero power, missing report, new and single carriers
 fair_drift         Mean log weight of the carriers in use through power steps
 proto_release      Prototype slot released once a moved carrier's table is in force
-papr_mixed         PAPR target on carriers of 20 to 100 MHz across the band, no drop
-papr_edges         PAPR target on two 100 MHz carriers at the band edges, no drop
+papr_mixed         PAPR target on channels of 20 to 100 MHz across the band, no drop
+papr_edges         PAPR target on two 100 MHz channels at the band edges, no drop
 =================  ==============================================================
 
 ************
@@ -98,6 +98,8 @@ Peak qualified only by the parabolic height          unit_detect
 Two peaks closer than the guard across a lane edge   unit_detect
 Two peaks closer than the guard across a beat edge   unit_detect
 Merged peak                                          random, burst
+Secondary peak started                               papr_full, papr_mixed
+Secondary peak merged in a later iteration           papr_full, papr_mixed
 Dropped peak with every generator busy               burst
 Generator reused on the first free beat              burst
 Start in each lane and phase                         random
@@ -126,6 +128,23 @@ leaves to the test.
   4x-interpolated output over its mean power, and it is compared with the
   threshold, which is set 7 dB above the RMS of the input. Cancellation lowers
   the output power by about 0.07 dB with carriers that fill the band.
+* Every PAPR test fails on a dropped peak. The band-filling tests use guard 40
+  in the large build and 64 in the small one. Their carrier sets and the
+  drops that the model alone gives per run are listed in the table below.
+
+  ==========  ==========================================  =====  =====
+  Test        Channels (large build, then small build)    Large  Small
+  ==========  ==========================================  =====  =====
+  papr_full   Eight of 100 MHz 112 MHz apart, edges at    0.00   0.19
+              +-442 MHz. Four of 100 MHz 114.7 MHz
+              apart, edges at +-221 MHz.
+  papr_mixed  100, 40, 100, 20, 60, 100, 80 and 100 MHz   0.00   0.19
+              40 MHz apart, edges at +-440 MHz. 20, 100,
+              60 and 100 MHz 52.7 MHz apart, edges at
+              +-219 MHz.
+  papr_edges  Two of 100 MHz with edges at +-440 MHz.     0.00   0.06
+              Two of 100 MHz with edges at +-219 MHz.
+  ==========  ==========================================  =====  =====
 * The specification does not give the pipeline step of an assignment relative
   to the beat of its peak, so the model knows the first cycle of a pass that
   waits for a free bank only to within four beats. Tests keep window starts
@@ -226,24 +245,31 @@ Figures after the change
 ========================
 
 The values of the change (excess factor, levels, reserve, secondary guard)
-were chosen on the seeds from 1212 with ``+study=candidates`` and
-``+study=tune``. The table below gives the fixed-point model alone on the 16
-seeds from 9000, which played no part in the choice, as the mean and the
-largest 1e-4 point in dB and the mean drops per run
-(``kcf_tb +test=NAME +estimate=16 +seed=9000``).
+were chosen on the seeds from 1212 with ``+study=candidates``,
+``+study=tune`` and ``+study=reserve``. A reserve of 4 gives the small build
+the drop rate it had before the change, but its 1e-4 point then lies 0.33 dB
+above the threshold on average, so the reserve is 3. The table below gives
+the fixed-point model alone on the 16 seeds from 9000, which played no part
+in the choice (``kcf_tb +test=NAME +estimate=16 +seed=9000``). A run with a
+drop counts as a failure, so each entry gives the number of runs without a
+drop, the mean and the largest 1e-4 point of those runs in dB, and the mean
+drops per run.
 
-===========  =====================  =====================
-Test         Large                  Small
-===========  =====================  =====================
-papr_full    7.09, 7.11, 0.00       7.22, 7.26, 0.19
-papr         7.08, 7.11, 0.00       7.03, 7.06, 0.00
-papr_mixed   7.13, 7.15, 0.06       7.43, 7.49, 0.12
-papr_edges   7.13, 7.17, 0.00       7.46, 7.50, 0.00
-===========  =====================  =====================
+===========  =========================  =========================
+Test         Large                      Small
+===========  =========================  =========================
+papr_full    16, 7.09, 7.11, 0.00       13, 7.22, 7.26, 0.19
+papr         16, 7.08, 7.11, 0.00       16, 7.03, 7.06, 0.00
+papr_mixed   16, 7.13, 7.15, 0.00       13, 7.41, 7.45, 0.19
+papr_edges   16, 7.13, 7.16, 0.00       15, 7.44, 7.47, 0.06
+===========  =========================  =========================
 
-The small build misses the target on the mixed and the edge sets. With the
-exact height the edge pair still reaches 7.32 dB, and the mixed set needs a
-third iteration or every peak started without a reserve to reach 7.31 dB.
+The small build misses the target on the mixed and the edge sets, which are
+known failures. The split of the previous section was run on the papr_full
+sets only. For these two sets the double run was repeated on four seeds with
+the change in place (``+study=chosen``). With the exact height the edge pair
+still reaches 7.32 dB, and the mixed set needs a third iteration, or every
+secondary peak started with no reserve and no drop, to reach 7.31 dB.
 
 **************
 Planted faults
