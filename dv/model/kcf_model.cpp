@@ -940,6 +940,16 @@ uint32_t ModelState::read_register(const Registers& view, uint32_t addr, bool& e
       return view.pulse_center;
     case 0x064:
       return view.window_count;
+    case 0x070:
+    case 0x074:
+    case 0x078:
+      if ((addr - 0x070) / 4 >= iterations) break;
+      return view.shadow_controls.level[(addr - 0x070) / 4];
+    case 0x080:
+    case 0x084:
+    case 0x088:
+      if ((addr - 0x080) / 4 >= iterations) break;
+      return view.active_controls.level[(addr - 0x080) / 4];
     case 0x580:
       return view.residual_last;
     case 0x584:
@@ -1032,7 +1042,8 @@ bool ModelState::write_register(Registers& view, uint32_t addr, uint32_t data,
   const bool read_only =
       addr == 0x000 || addr == 0x004 || addr == 0x008 || addr == 0x014 || addr == 0x030 ||
       addr == 0x034 || addr == 0x038 || addr == 0x060 || addr == 0x064 || addr == 0x580 ||
-      addr == 0x584 || (addr >= 0x200 && addr < 0x200 + 16 * carriers) ||
+      addr == 0x584 || (addr >= 0x080 && addr < 0x08C) ||
+      (addr >= 0x200 && addr < 0x200 + 16 * carriers) ||
       (addr >= 0x400 && addr < 0x400 + 16 * carriers) || (addr >= 0x500 && addr < 0x600);
   if (read_only) return true;
 
@@ -1061,6 +1072,12 @@ bool ModelState::write_register(Registers& view, uint32_t addr, uint32_t data,
     case 0x024:
       if (view.commit) return true;
       view.shadow_controls.threshold = static_cast<uint16_t>(data & 0xFFFF);
+      return false;
+    case 0x070:
+    case 0x074:
+    case 0x078:
+      if (view.commit || (data & 0xFFFF) > 0x8000) return true;
+      view.shadow_controls.level[(addr - 0x070) / 4] = static_cast<uint16_t>(data & 0xFFFF);
       return false;
     case 0x028: {
       if (view.commit) return true;
@@ -1197,6 +1214,7 @@ bool Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t cycl
   // A stall can put the window start that took the commit later than the
   // model assumes, so such a write may still find the commit pending
   const bool shadow = addr == 0x020 || addr == 0x024 || addr == 0x028 ||
+                      (addr >= 0x070 && addr < 0x070 + 4u * state.config.iterations) ||
                       (addr >= 0x100 && addr < 0x100 + 16u * state.config.carriers);
   if (state.regs.commit && !state.commit_pending && cycle > state.taken_start &&
       (shadow || (addr == 0x010 && (data & 1)))) {

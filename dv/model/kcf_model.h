@@ -90,6 +90,8 @@ struct PeakEvent {
   PeakOutcome outcome;
   int generator;    // -1 unless Started
   int bank;         // -1 unless Started
+  bool guarded;     // a larger power 5 to G positions after it
+  bool secondary;   // guarded, or within G after the last accepted primary peak
 };
 
 struct StartEvent {
@@ -104,6 +106,7 @@ struct StartEvent {
   uint32_t csq;  // |c|^2, LSB 2^-20
   std::array<int32_t, 3> d_i;  // d[m-1], d[m], d[m+1], detection LSB
   std::array<int32_t, 3> d_q;
+  uint32_t target;  // threshold times the iteration's level, Q0.16
 };
 
 // One complex tap per phase and tap index, Q2.14
@@ -274,3 +277,6 @@ class Model {
 //    a + 11 + C_N + 510 N with the bank free. An update that only writes its
 //    estimates runs until they show. A commit request in the cycle of a
 //    window start that takes a pulse is a hazard.
+// 9  PeakEvent.guarded, PeakEvent.secondary and StartEvent.target added. The parabola excess is
+//    doubled, each iteration aims its correction at DP_LEVEL times T, and
+//    iterations after the first start secondary peaks.

@@ -47,10 +47,14 @@ struct Latencies {
 // Control path values
 // =============================================================================
 
+// DP_LEVEL reset values, Q1.15 fractions of T per iteration
+constexpr std::array<uint16_t, 3> kLevelReset = {0x799A, 0x799A, 0x8000};
+
 struct Controls {
   bool enable = false;
   uint16_t threshold = 0x8000;
   int guard = 16;
+  std::array<uint16_t, 3> level = {kLevelReset[0], kLevelReset[1], kLevelReset[2]};
 };
 
 struct BuildResult {
@@ -216,6 +220,8 @@ struct IterationPath {
   // Allocation
   bool has_last = false;
   int64_t last_accepted = 0;
+  bool has_started = false;
+  int64_t last_started = 0;
   std::vector<int64_t> free_beat;
 
   // Double path

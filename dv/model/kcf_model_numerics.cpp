@@ -98,7 +98,7 @@ Correction correction(const std::array<int32_t, 3>& d_i,
     const int64_t x = ((h >> 11) * y2) >> 24;
     const int64_t x2 = (x * x) >> 24;
     const int64_t q = (x2 * v2) >> 24;
-    const int s = w + 2 * k - 2 * j - 3;
+    const int s = w + 2 * k - 2 * j - 2;
     if (s > 0) {
       excess = int64_t{1} << 22;
     } else {
@@ -137,7 +137,7 @@ std::complex<double> ideal_correction(const std::array<std::complex<double>, 3>&
   const double a = e2 - e0;
   const double dd = 2.0 * e1 - e0 - e2;
   double height = e1;
-  if (dd > 0.0) height = std::min(e1 + a * a / (8.0 * dd), 1.25 * e1);
+  if (dd > 0.0) height = std::min(e1 + a * a / (4.0 * dd), 1.25 * e1);
   const double root = std::sqrt(height);
   if (root <= threshold) return {0.0, 0.0};
   return d[1] / std::sqrt(e1) * (root - threshold);
@@ -171,17 +171,29 @@ bool above_threshold(uint32_t before, uint32_t center, uint32_t after, uint32_t 
   if (center > power) return true;
   const int64_t slope = int64_t{after} - before;
   const int64_t curvature = 2 * int64_t{center} - before - after;
-  return 8 * curvature * (int64_t{power} - center) < slope * slope;
+  return 4 * curvature * (int64_t{power} - center) < slope * slope;
 }
 
-bool qualifies(const uint32_t* energy, int guard, uint32_t threshold) {
+uint32_t target_threshold(uint32_t threshold, uint32_t level) {
+  return static_cast<uint32_t>((uint64_t{threshold} * level + (uint64_t{1} << 14)) >> 15);
+}
+
+bool qualifies(const uint32_t* energy, int guard, uint32_t threshold, bool* guarded) {
   guard = std::max(4, std::min(64, guard));
+  if (guarded != nullptr) *guarded = false;
   if (!(energy[1] > energy[0])) return false;
   if (!above_threshold(energy[0], energy[1], energy[2], threshold_power(threshold))) {
     return false;
   }
-  for (int j = 1; j <= guard; ++j) {
+  for (int j = 1; j <= kSecondaryGuard; ++j) {
     if (energy[1 + j] > energy[1]) return false;
+  }
+  for (int j = kSecondaryGuard + 1; j <= guard; ++j) {
+    if (energy[1 + j] > energy[1]) {
+      if (guarded == nullptr) return false;
+      *guarded = true;
+      break;
+    }
   }
   return true;
 }

@@ -62,8 +62,20 @@ uint32_t threshold_power(uint32_t threshold);
 // Condition 1 of the peak rule, with the squared threshold T2
 bool above_threshold(uint32_t before, uint32_t center, uint32_t after, uint32_t power);
 
-// Peak rule at index 1 of energy[0 .. guard + 1]
-bool qualifies(const uint32_t* energy, int guard, uint32_t threshold);
+// Threshold that a correction aims at, T times the iteration's level of at
+// most 0x8000
+uint32_t target_threshold(uint32_t threshold, uint32_t level);
+
+// Look-ahead of every qualified peak, and the free generators that a
+// secondary peak leaves
+constexpr int kSecondaryGuard = 4;
+constexpr int kSecondaryReserve = 3;
+
+// Peak rule at index 1 of energy[0 .. guard + 1]. Without guarded, a peak
+// that the full guard passes over does not qualify; with it, such a peak
+// qualifies as guarded.
+bool qualifies(const uint32_t* energy, int guard, uint32_t threshold,
+               bool* guarded = nullptr);
 
 // =============================================================================
 // Synthesis

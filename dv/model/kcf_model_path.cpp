@@ -131,9 +131,14 @@ void ModelState::decide_peak(IterationPath& path, int64_t m) {
   const uint32_t after = path.detection[(m + 1) & mask].energy;
   if (!above_threshold(before, center, after, threshold_power(controls.threshold))) return;
   const int guard = std::max(4, std::min(64, controls.guard));
+  bool guarded = false;
   for (int j = 1; j <= guard; ++j) {
-    if (path.detection[(m + j) & mask].energy > center) return;
+    if (path.detection[(m + j) & mask].energy <= center) continue;
+    if (j <= kSecondaryGuard) return;
+    guarded = true;
+    break;
   }
+
 
   PeakEvent event{};
   event.iteration = path.index;
@@ -148,23 +153,37 @@ void ModelState::decide_peak(IterationPath& path, int64_t m) {
     peak_log.push_back(event);
     return;
   }
-  if (path.has_last && m - path.last_accepted <= controls.guard) {
+  const bool secondary = guarded || (path.has_last && m - path.last_accepted <= controls.guard);
+  event.guarded = guarded;
+  event.secondary = secondary;
+  int free = 0;
+  int generator = -1;
+  for (int g = config.generators - 1; g >= 0; --g) {
+    if (path.free_beat[g] > beat) continue;
+    ++free;
+    generator = g;
+  }
+
+  // A secondary peak takes a generator only while more than the reserve are
+  // free, so that it never causes a drop of a later primary peak
+  const bool near = path.has_started && m - path.last_started <= kSecondaryGuard;
+  if (near || (secondary && (path.index == 0 || free <= kSecondaryReserve))) {
+    // A primary peak merged next to a start still restarts the guard
+    if (!secondary) {
+      path.has_last = true;
+      path.last_accepted = m;
+    }
     event.outcome = PeakOutcome::Merged;
     window.record.merged[path.index] += 1;
     peak_log.push_back(event);
     return;
   }
 
-  path.has_last = true;
-  path.last_accepted = m;
-  window.record.accepted[path.index] += 1;
-  int generator = -1;
-  for (int g = 0; g < config.generators; ++g) {
-    if (path.free_beat[g] <= beat) {
-      generator = g;
-      break;
-    }
+  if (!secondary) {
+    path.has_last = true;
+    path.last_accepted = m;
   }
+  window.record.accepted[path.index] += 1;
   if (generator < 0) {
     event.outcome = PeakOutcome::Dropped;
     window.record.dropped[path.index] += 1;
@@ -173,6 +192,8 @@ void ModelState::decide_peak(IterationPath& path, int64_t m) {
   }
 
   path.free_beat[generator] = beat + config.busy_beats;
+  path.has_started = true;
+  path.last_started = m;
   event.outcome = PeakOutcome::Started;
   event.generator = generator;
   event.bank = window.context.bank;
@@ -201,7 +222,9 @@ void ModelState::start_pulse(IterationPath& path, int64_t m, Window& window, int
     start.d_i[j] = sample.i;
     start.d_q[j] = sample.q;
   }
-  const Correction c = correction(start.d_i, start.d_q, controls.threshold);
+  const uint32_t target = target_threshold(controls.threshold, controls.level[path.index]);
+  start.target = target;
+  const Correction c = correction(start.d_i, start.d_q, target);
   start.c_i = c.c_i;
   start.c_q = c.c_q;
   start.csq = c.csq;
@@ -233,7 +256,7 @@ void ModelState::start_pulse(IterationPath& path, int64_t m, Window& window, int
   if (double_on) {
     std::array<std::complex<double>, 3> d;
     for (int j = 0; j < 3; ++j) d[j] = path.ideal_detection[(m - 1 + j) & mask] / 32768.0;
-    const std::complex<double> ideal_c = ideal_correction(d, controls.threshold / 65536.0);
+    const std::complex<double> ideal_c = ideal_correction(d, target / 65536.0);
     const std::vector<std::complex<double>>& composite = window.context.build->ideal;
     for (int tap = 0; tap < 255; ++tap) {
       const int64_t n = sample_index + tap - 127;

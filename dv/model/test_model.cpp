@@ -348,7 +348,7 @@ void test_correction_hand() {
   const double a = 13107.0 / 32768.0;
   const double slope = a * a - b * b;
   const double curvature = 2 * c * c - b * b - a * a;
-  const double height = c * c + slope * slope / (8 * curvature);
+  const double height = c * c + slope * slope / (4 * curvature);
   const double expected = std::sqrt(height) - 0.375;
   const double error = std::abs(curved.c_i / 65536.0 - expected);
   check(error < std::ldexp(1.0, -15), "curved real peak error " + std::to_string(error * 32768.0) +
@@ -513,7 +513,8 @@ void test_positions(const kcf::Config& config) {
             "detection samples around the peak");
       check(start.generator == 0, "first peak takes generator 0");
       check(start.bank == 1, "first build is in bank 1");
-      const std::complex<double> want = exact_correction(start.d_i, start.d_q, 0x6000);
+      check(start.target == kcf::target_threshold(0x6000, 0x799A), "first iteration aims at 0.95 T");
+      const std::complex<double> want = exact_correction(start.d_i, start.d_q, start.target);
       const double error = std::abs(std::complex<double>(start.c_i, start.c_q) / 65536.0 - want);
       check(error < std::ldexp(1.0, -15), "start correction within 2^-15");
     }
@@ -525,6 +526,51 @@ void test_positions(const kcf::Config& config) {
 
 // A peak in the first samples after reset: its pulse reaches back before the
 // stream, and the later iterations see that tail as their earlier input
+// Allocation rules replayed from the peak log of every iteration: m_last,
+// m_start, the reserve and the first-iteration rule
+int check_allocation(const std::vector<kcf::PeakEvent>& peaks, const kcf::Config& config,
+                     int guard) {
+  int primary_merged = 0;
+  for (int iteration = 0; iteration < config.iterations; ++iteration) {
+    bool has_last = false;
+    bool has_start = false;
+    int64_t last = 0;
+    int64_t start = 0;
+    std::vector<int64_t> free_beat(config.generators, 0);
+    bool ok = true;
+    for (const kcf::PeakEvent& peak : peaks) {
+      if (peak.iteration != iteration || peak.outcome == kcf::PeakOutcome::Ignored) continue;
+      const bool secondary = peak.guarded || (has_last && peak.m - last <= guard);
+      int free = 0;
+      for (int64_t beat : free_beat) free += beat <= peak.beat;
+      kcf::PeakOutcome want;
+      if (has_start && peak.m - start <= 4) {
+        want = kcf::PeakOutcome::Merged;
+        primary_merged += !secondary;
+      } else if (!secondary) {
+        want = free > 0 ? kcf::PeakOutcome::Started : kcf::PeakOutcome::Dropped;
+      } else if (iteration > 0 && free > 3) {
+        want = kcf::PeakOutcome::Started;
+      } else {
+        want = kcf::PeakOutcome::Merged;
+      }
+      ok &= peak.outcome == want && peak.secondary == secondary;
+      if (!secondary) {
+        has_last = true;
+        last = peak.m;
+      }
+      if (peak.outcome == kcf::PeakOutcome::Started) {
+        ok &= peak.generator >= 0 && free_beat[peak.generator] <= peak.beat;
+        free_beat[peak.generator] = peak.beat + config.busy_beats;
+        has_start = true;
+        start = peak.m;
+      }
+    }
+    check(ok, "allocation of iteration " + std::to_string(iteration) + " follows the rules");
+  }
+  return primary_merged;
+}
+
 void test_early_peak(const kcf::Config& config) {
   Driver driver(config);
   driver.load_prototype(0, lowpass_prototype(0.3));
@@ -539,6 +585,11 @@ void test_early_peak(const kcf::Config& config) {
   int later = 0;
   for (const kcf::StartEvent& start : starts) later += start.iteration > 0 ? 1 : 0;
   check(later > 0, "later iterations start pulses");
+  const std::vector<kcf::PeakEvent>& peaks = driver.model().peaks();
+  check(!peaks.empty() && peaks.front().m <= 8 &&
+            peaks.front().outcome == kcf::PeakOutcome::Started,
+        "first peak after reset is started, no start before it");
+  check_allocation(peaks, config, 4);
   std::vector<kcf::Sample> output = driver.output_samples();
   output.resize(samples.size());
   const std::vector<kcf::Sample> expected =
@@ -556,11 +607,136 @@ void test_plateau() {
   const uint32_t later[10] = {1000, 50000, 900, 800, 700, 600, 50001, 500, 400, 300};
   check(!kcf::qualifies(later, 5, threshold), "a larger sample within G disqualifies");
   check(kcf::qualifies(later, 4, threshold), "a larger sample beyond G does not");
+  // Doubled excess: the vertex lies at 32000 + 1000^2 / (4 x 3000)
   const uint32_t between[6] = {30000, 32000, 31000, 100, 100, 100};
-  check(kcf::qualifies(between, 4, 45809), "parabola vertex above T qualifies");
-  check(!kcf::qualifies(between, 4, 45840), "parabola vertex below T does not");
+  check(kcf::qualifies(between, 4, 45854), "parabola vertex above T qualifies");
+  check(!kcf::qualifies(between, 4, 45855), "parabola vertex below T does not");
   const uint32_t low[6] = {100, 200, 100, 50, 40, 30};
   check(!kcf::qualifies(low, 4, 0x8000), "a peak below T does not qualify");
+}
+
+void test_guarded() {
+  const uint32_t threshold = 0x4000;
+  uint32_t energy[10] = {1000, 50000, 900, 800, 700, 600, 50001, 500, 400, 300};
+  bool guarded = false;
+  check(kcf::qualifies(energy, 8, threshold, &guarded) && guarded,
+        "a larger power five positions on makes a guarded peak");
+  check(!kcf::qualifies(energy, 8, threshold), "a guarded peak is not a full-guard peak");
+  check(kcf::qualifies(energy, 4, threshold, &guarded) && !guarded, "guard 4 guards nothing");
+  energy[5] = 50001;
+  check(!kcf::qualifies(energy, 8, threshold, &guarded),
+        "a larger power within four positions disqualifies");
+}
+
+void test_target() {
+  check(kcf::target_threshold(0x8000, 0x8000) == 0x8000, "level 1.0 keeps T");
+  check(kcf::target_threshold(0x6000, 0x799A) == 23348, "0.95 of 0x6000 is 23348");
+  check(kcf::target_threshold(0x8000, 0x799A) == 0x799A, "0.95 of 0.5 is 0x799A");
+  check(kcf::target_threshold(1, 0x4000) == 1, "a half LSB rounds up");
+  check(kcf::target_threshold(0x1234, 0) == 0, "level zero aims at zero");
+  check(kcf::target_threshold(0xFFFF, 0x8000) == 0xFFFF, "level 1.0 keeps the largest T");
+}
+
+// Three peaks within the guard: the first iteration starts the first and
+// merges the others, the second starts the middle one as a primary peak and
+// the last as a secondary one
+void test_secondary(const kcf::Config& config) {
+  const int guard = 40;
+  const int64_t n = 3000;
+  std::vector<kcf::Sample> samples(static_cast<size_t>(n + 64), kcf::Sample{0, 0});
+  for (int k = 0; k < 3; ++k) samples[n + 6 * k] = kcf::Sample{22000, 0};
+  const WindowRun run = run_window(config, samples, 0x6000, guard, lowpass_prototype(0.3));
+  check(count_outcome(run.peaks, 0, kcf::PeakOutcome::Started) == 1 &&
+            count_outcome(run.peaks, 0, kcf::PeakOutcome::Merged) == 2,
+        "first iteration starts one peak and merges two");
+  int primary = 0;
+  int secondary = 0;
+  for (const kcf::PeakEvent& peak : run.peaks) {
+    if (peak.iteration == 0) {
+      check(!peak.secondary || peak.outcome != kcf::PeakOutcome::Started,
+            "no secondary peak starts in the first iteration");
+    }
+    if (peak.iteration != 1 || peak.outcome != kcf::PeakOutcome::Started) continue;
+    if (peak.secondary) {
+      ++secondary;
+      check(peak.m == 2 * (n + 12), "secondary peak at the third impulse");
+    } else {
+      ++primary;
+      check(peak.m == 2 * (n + 6), "primary peak at the second impulse");
+    }
+  }
+  check(primary == 1 && secondary == 1, "second iteration starts a primary and a secondary peak");
+  check_allocation(run.peaks, config, guard);
+  for (const kcf::StartEvent& start : run.starts) {
+    const uint32_t level = start.iteration < 2 ? 0x799A : 0x8000;
+    check(start.target == kcf::target_threshold(0x6000, level), "target of the iteration");
+  }
+  const std::vector<kcf::Sample> expected =
+      replay(run.input, run.starts, run.pulse, config.iterations);
+  check(same_samples(expected, run.output), "output equals the replayed cancellation");
+}
+
+// A dense train of peaks in which the second iteration runs short of
+// generators: a secondary peak starts only while more than three are free
+void test_reserve(const kcf::Config& config) {
+  const int guard = 16;
+  const int64_t first = 3000;
+  const int count = 300;
+  std::vector<kcf::Sample> samples(static_cast<size_t>(first + 3 * count + 64),
+                                   kcf::Sample{0, 0});
+  for (int k = 0; k < count; ++k) samples[first + 3 * k] = kcf::Sample{24000, 0};
+  const WindowRun run = run_window(config, samples, 0x6000, guard, lowpass_prototype(0.3));
+
+  std::vector<int64_t> free_beat(config.generators, 0);
+  int64_t last_start = -1000;
+  int started = 0;
+  int refused = 0;
+  for (const kcf::PeakEvent& peak : run.peaks) {
+    if (peak.iteration != 1) continue;
+    int free = 0;
+    for (int64_t beat : free_beat) free += beat <= peak.beat;
+    if (peak.secondary && peak.m - last_start > 4) {
+      const bool start = peak.outcome == kcf::PeakOutcome::Started;
+      check(start == (free > 3), "secondary peak starts exactly when more than three are free");
+      started += start;
+      refused += !start;
+    }
+    if (peak.outcome == kcf::PeakOutcome::Started) {
+      free_beat[peak.generator] = peak.beat + config.busy_beats;
+      last_start = peak.m;
+    }
+  }
+  check(started > 0 && refused > 0, "secondary peaks both started and refused, " +
+                                        std::to_string(started) + " and " +
+                                        std::to_string(refused));
+  check_allocation(run.peaks, config, guard);
+  const std::vector<kcf::Sample> expected =
+      replay(run.input, run.starts, run.pulse, config.iterations);
+  check(same_samples(expected, run.output), "output equals the replayed cancellation");
+}
+
+// Dense random peaks: every allocation rule is met many times, including a
+// primary peak merged next to a secondary start
+void test_allocation_random(const kcf::Config& config) {
+  const int guard = 8;
+  std::mt19937_64 rng(4242);
+  std::normal_distribution<double> normal(0.0, 3000.0);
+  std::vector<kcf::Sample> samples(static_cast<size_t>(8000 * config.lanes));
+  for (kcf::Sample& sample : samples) {
+    sample = kcf::Sample{static_cast<int16_t>(normal(rng)), static_cast<int16_t>(normal(rng))};
+  }
+  const WindowRun run = run_window(config, samples, 0x2800, guard, lowpass_prototype(0.4));
+  const int primary_merged = check_allocation(run.peaks, config, guard);
+  check(primary_merged > 0, "primary peaks merged next to a start: " +
+                                std::to_string(primary_merged));
+  int secondary = 0;
+  for (const kcf::PeakEvent& peak : run.peaks) {
+    secondary += peak.secondary && peak.outcome == kcf::PeakOutcome::Started;
+  }
+  check(secondary > 0, "secondary peaks started: " + std::to_string(secondary));
+  const std::vector<kcf::Sample> expected =
+      replay(run.input, run.starts, run.pulse, config.iterations);
+  check(same_samples(expected, run.output), "output equals the replayed cancellation");
 }
 
 void test_merge(const kcf::Config& config) {
@@ -1741,6 +1917,23 @@ void test_registers(const kcf::Config& config) {
   check(unmapped.error && unmapped.data == 0, "unmapped read is zero with pslverr");
   check(driver.write(kDpGuard, 3) && driver.write(kDpGuard, 65), "guard outside 4 to 64");
   check(!driver.write(kDpGuard, 64) && driver.read(kDpGuard).data == 64, "guard 64 accepted");
+  for (int i = 0; i < 3; ++i) {
+    const uint32_t reset = i < 2 ? 0x799A : 0x8000;
+    const kcf::ReadResult level = driver.read(0x070 + 4 * i);
+    const kcf::ReadResult active = driver.read(0x080 + 4 * i);
+    if (i < config.iterations) {
+      check(level.data == reset && active.data == reset, "DP_LEVEL and ACT_LEVEL reset");
+    } else {
+      check(level.error && active.error, "level beyond the build is unmapped");
+    }
+  }
+  check(!driver.write(0x074, 0x7000) && driver.read(0x074).data == 0x7000, "DP_LEVEL written");
+  check(driver.write(0x074, 0x8001) && driver.read(0x074).data == 0x7000,
+        "DP_LEVEL above 1.0 refused");
+  check(!driver.write(0x074, 0xFFFF8000) && driver.read(0x074).data == 0x8000,
+        "reserved bits of DP_LEVEL ignored");
+  check(driver.write(0x084, 0x7000) && driver.read(0x084).data == 0x799A,
+        "ACT_LEVEL is read-only");
   const uint32_t beyond_carrier = 0x100 + 16 * config.carriers;
   check(driver.write(beyond_carrier, 0) && driver.read(beyond_carrier).error,
         "carrier beyond the build is unmapped");
@@ -1809,6 +2002,8 @@ int main() {
   run_case("normalize_equal", test_normalize_equal);
   run_case("energy", test_energy);
   run_case("plateau", test_plateau);
+  run_case("guarded", test_guarded);
+  run_case("target", test_target);
   run_case("log2", test_log2);
   run_case("estimate_hand", test_estimate_hand);
   run_case("control_hand", test_control_hand);
@@ -1820,6 +2015,9 @@ int main() {
     run_case("normalize_model" + suffix, [&] { test_normalize_model(config); });
     run_case("positions" + suffix, [&] { test_positions(config); });
     run_case("merge" + suffix, [&] { test_merge(config); });
+    run_case("secondary" + suffix, [&] { test_secondary(config); });
+    run_case("reserve" + suffix, [&] { test_reserve(config); });
+    run_case("allocation_random" + suffix, [&] { test_allocation_random(config); });
     run_case("exhaustion" + suffix, [&] { test_exhaustion(config); });
     run_case("early_peak" + suffix, [&] { test_early_peak(config); });
     run_case("saturation" + suffix, [&] { test_saturation(config); });

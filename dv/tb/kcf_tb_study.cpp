@@ -512,6 +512,14 @@ std::vector<StudyVariant> study_variants(const std::string& which) {
     add("off-grid compensation from the pulse curvature", options);
   }
 
+  if (which == "reserve") {
+    for (int reserve : {3, 4, 5}) {
+      char name[64];
+      std::snprintf(name, sizeof name, "excess x2, levels 0.95 0.95, reserve %d", reserve);
+      add(name, change(2.0, {0.95, 0.95}, 4, reserve));
+    }
+  }
+
   if (which == "tune") {
     add("excess x2, levels 0.95 0.98, reserve 3", change(2.0, {0.95, 0.98}, 4, 3));
     add("excess x2, levels 0.95 0.98, reserve 2", change(2.0, {0.95, 0.98}, 4, 2));

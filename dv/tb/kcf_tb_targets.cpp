@@ -32,10 +32,10 @@ struct PaprPlan {
 
 enum class PaprSet { Full, Mixed, Edges };
 
-// The outer carriers end within 1.3 MHz of 0.45 Fs in every set. The guards
-// are those that keep the old drop figures of the full set, 40 in the large
-// build and 64 in the small one, and the expected drops are the mean of the
-// model alone over sixteen OFDM seeds (+estimate=16 from seed 9000).
+// The outer channels end within 2.4 MHz of 0.45 Fs in every set. Every set
+// uses guard 40 in the large build and 64 in the small one, the guards that
+// the generators of the full set need, and the expected drops are the mean of
+// the model alone over sixteen OFDM seeds (+estimate=16 +seed=9000).
 PaprPlan papr_plan(Bench& bench, PaprSet set = PaprSet::Full) {
   PaprPlan plan;
   const bool large = bench.config().lanes == 2;
@@ -60,28 +60,29 @@ PaprPlan papr_plan(Bench& bench, PaprSet set = PaprSet::Full) {
     case PaprSet::Mixed:
       if (large) {
         const int widths[8] = {100, 40, 100, 20, 60, 100, 80, 100};
-        const double centers[8] = {-391.9e6, -281.4e6, -170.9e6, -70.3e6,
-                                   10.3e6,   130.9e6,  261.4e6,  391.9e6};
+        const double centers[8] = {-390e6, -280e6, -170e6, -70e6, 10e6, 130e6, 260e6, 390e6};
         for (int k = 0; k < 8; ++k) plan.carriers.push_back(carrier_at(widths[k], centers[k]));
         plan.expected_drops = 0.0;
-        plan.description = "eight carriers of 20 to 100 MHz 42 MHz apart, -441 to 441 MHz";
+        plan.description =
+            "eight channels of 20 to 100 MHz 40 MHz apart, edges at -440 and 440 MHz";
       } else {
         const int widths[4] = {20, 100, 60, 100};
-        const double centers[4] = {-210.8e6, -96.9e6, 37.0e6, 170.9e6};
+        const double centers[4] = {-209e6, -96.3e6, 36.3e6, 169e6};
         for (int k = 0; k < 4; ++k) plan.carriers.push_back(carrier_at(widths[k], centers[k]));
-        plan.expected_drops = 0.0;
-        plan.description = "four carriers of 20 to 100 MHz 56 MHz apart, -220 to 220 MHz";
+        plan.expected_drops = 0.19;
+        plan.description =
+            "four channels of 20 to 100 MHz 52.7 MHz apart, edges at -219 and 219 MHz";
       }
       break;
     case PaprSet::Edges:
       if (large) {
-        plan.carriers = {carrier_at(100, -391.9e6), carrier_at(100, 391.9e6)};
+        plan.carriers = {carrier_at(100, -390e6), carrier_at(100, 390e6)};
         plan.expected_drops = 0.0;
-        plan.description = "two 100 MHz carriers at -392 and 392 MHz";
+        plan.description = "two 100 MHz channels with edges at -440 and 440 MHz";
       } else {
-        plan.carriers = {carrier_at(100, -170.9e6), carrier_at(100, 170.9e6)};
-        plan.expected_drops = 0.0;
-        plan.description = "two 100 MHz carriers at -171 and 171 MHz";
+        plan.carriers = {carrier_at(100, -169e6), carrier_at(100, 169e6)};
+        plan.expected_drops = 0.06;
+        plan.description = "two 100 MHz channels with edges at -219 and 219 MHz";
       }
       break;
   }
@@ -94,6 +95,21 @@ int total_drops(const std::vector<kcf::PeakEvent>& peaks) {
     if (peak.outcome == kcf::PeakOutcome::Dropped) ++drops;
   }
   return drops;
+}
+
+// Secondary starts, secondary merges and primary merges, for the cover points
+std::string secondary_counts(const std::vector<kcf::PeakEvent>& peaks) {
+  int started = 0;
+  int merged = 0;
+  int primary_merged = 0;
+  for (const kcf::PeakEvent& peak : peaks) {
+    const bool merge = peak.outcome == kcf::PeakOutcome::Merged;
+    started += peak.secondary && peak.outcome == kcf::PeakOutcome::Started;
+    merged += peak.secondary && merge && peak.iteration > 0;
+    primary_merged += !peak.secondary && merge;
+  }
+  return std::to_string(started) + " secondary started, " + std::to_string(merged) +
+         " merged in later iterations, " + std::to_string(primary_merged) + " primary merged";
 }
 
 std::string drops_by_iteration(const std::vector<kcf::PeakEvent>& peaks, int iterations) {
@@ -175,6 +191,10 @@ void estimate_papr(TestContext& context, const Setup& setup, int measured_window
   double drop_sum = 0.0;
   double papr_sum = 0.0;
   double worst = 0.0;
+  int clean_runs = 0;
+  double clean_sum = 0.0;
+  double clean_worst = 0.0;
+  char text[240];
   StudyInput study;
   study.config = bench.config();
   study.which = context.study;
@@ -198,21 +218,30 @@ void estimate_papr(TestContext& context, const Setup& setup, int measured_window
     const std::vector<kcf::PeakEvent>& peaks = replay.model().peaks();
     if (!context.study.empty()) study.records.push_back(study_record(scenario, replay, symbol_beats * lanes,
                                                             (measured_windows + 1) * symbol_beats * lanes));
-    drop_sum += total_drops(peaks);
+    const int drops = total_drops(peaks);
+    drop_sum += drops;
     papr_sum += papr;
     worst = std::max(worst, std::fabs(papr - setup.threshold_db));
-    char text[160];
+    if (drops == 0) {
+      ++clean_runs;
+      clean_sum += papr;
+      clean_worst = std::max(clean_worst, papr);
+    }
     std::snprintf(text, sizeof text,
-                  "seed %llu: PAPR %.2f dB, %.2f dB at the samples, drops %s by iteration",
+                  "seed %llu: PAPR %.2f dB, %.2f dB at the samples, drops %s by iteration, %s",
                   static_cast<unsigned long long>(seeded.seed), papr,
                   measure_sample_papr_db(measured, kPaprProbability),
-                  drops_by_iteration(peaks, bench.config().iterations).c_str());
+                  drops_by_iteration(peaks, bench.config().iterations).c_str(),
+                  secondary_counts(peaks).c_str());
     bench.note(text);
   }
-  char text[160];
   std::snprintf(text, sizeof text,
                 "mean %.2f drops and %.2f dB PAPR per run, largest distance %.2f dB",
                 drop_sum / context.estimate_seeds, papr_sum / context.estimate_seeds, worst);
+  bench.note(text);
+  std::snprintf(text, sizeof text,
+                "%d of %d runs without a drop: PAPR mean %.2f dB, largest %.2f dB", clean_runs,
+                context.estimate_seeds, clean_runs ? clean_sum / clean_runs : 0.0, clean_worst);
   bench.note(text);
   if (context.study.empty()) return;
 
