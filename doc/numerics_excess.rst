@@ -247,7 +247,12 @@ real-arithmetic correction saturated per component to the same range as c.
 
 The unit testbench drives 4 million random requests through each build and
 measures the maximum error in every stimulus class. The table below gives the
-larger of the two builds, in units of 2^-15.
+larger of the two builds, in units of 2^-15, as measured on the block before
+the excess was doubled and the target threshold was added. For the current
+definition the model self-test (``make -C dv/model check``) finds a largest
+error of 0.354 x 2^-15 over 200,000 random requests with every target
+threshold. The unit testbench runs the classes below with random levels once
+the block follows.
 
 ==============================================  =============
 Stimulus class                                  Maximum error

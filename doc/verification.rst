@@ -264,6 +264,19 @@ papr_mixed   16, 7.13, 7.15, 0.00       13, 7.41, 7.45, 0.19
 papr_edges   16, 7.13, 7.16, 0.00       15, 7.44, 7.47, 0.06
 ===========  =========================  =========================
 
+The other targets were checked on the model alone in the same way, on four
+seeds from each test's own seed (``+estimate=4``). The table below gives the
+results. The error against the double model is taken over the whole output
+of each run.
+
+=============================================  ==========  ==========  ========
+Figure                                         Large       Small       Target
+=============================================  ==========  ==========  ========
+Error below signal power, accuracy (smallest)  78.0 dB     78.5 dB     70 dB
+EVM/budget spread, fairness (largest)          1.110       1.055       1.15
+EVM/budget spread after the swap, fair_swap    1.148       1.128       1.15
+=============================================  ==========  ==========  ========
+
 The small build misses the target on the mixed and the edge sets, which are
 known failures. The split of the previous section was run on the papr_full
 sets only. For these two sets the double run was repeated on four seeds with

@@ -449,13 +449,44 @@ void test_fair_backpressure(TestContext& context) {
 // fair_swap
 // =============================================================================
 
+// Model alone over N seeds: the spread of every window after the swap
+void estimate_fair_swap(TestContext& context, const Setup& setup, const Setup& swapped,
+                        int before, int after) {
+  Bench& bench = context.bench;
+  double worst = 0.0;
+  for (int s = 0; s < context.estimate_seeds; ++s) {
+    TestContext seeded{bench, context.prototype_file, context.seed + s};
+    Scenario scenario(seeded, setup);
+    scenario.source().schedule(CarrierChange{before, 3, swapped.carriers[3].offset_hz,
+                                             swapped.carriers[3].power_db});
+    Replay replay(scenario, true);
+    const uint64_t symbol_beats = scenario.source().symbol_length() / bench.config().lanes;
+    std::vector<uint64_t> markers;
+    for (int w = 0; w < before + after; ++w) markers.push_back(w * symbol_beats);
+    replay.push_until((before - 1) * symbol_beats + kCommitBeats, markers);
+    replay.apply(scenario.table_writes(swapped));
+    replay.commit();
+    replay.push_until((before + after) * symbol_beats, markers);
+    replay.flush();
+    double run_worst = 0.0;
+    for (int w = before; w < before + after; ++w) {
+      run_worst = std::max(run_worst, spread(scenario, replay.output(), w, swapped));
+    }
+    worst = std::max(worst, run_worst);
+    char text[120];
+    std::snprintf(text, sizeof text, "seed %llu: largest spread %.3f after the swap",
+                  static_cast<unsigned long long>(seeded.seed), run_worst);
+    bench.note(text);
+  }
+  char text[80];
+  std::snprintf(text, sizeof text, "largest spread %.3f", worst);
+  bench.note(text);
+}
+
 void test_fair_swap(TestContext& context) {
   Bench& bench = context.bench;
-  bench.reset();
   const kcf::Config& config = bench.config();
   const Setup setup = spread_setup(bench);
-  Scenario scenario(context, setup);
-  const int symbol_beats = scenario.source().symbol_length() / config.lanes;
   const int before = 10;
   const int after = 6;
 
@@ -463,6 +494,13 @@ void test_fair_swap(TestContext& context) {
   Setup swapped = setup;
   swapped.carriers[3].offset_hz = one_carrier(bench, 40, 380e6).offset_hz;
   swapped.carriers[1].budget = 0.06;
+  if (context.estimate_seeds > 0) {
+    estimate_fair_swap(context, setup, swapped, before, after);
+    return;
+  }
+  bench.reset();
+  Scenario scenario(context, setup);
+  const int symbol_beats = scenario.source().symbol_length() / config.lanes;
   scenario.source().schedule(CarrierChange{before, 3, swapped.carriers[3].offset_hz,
                                            swapped.carriers[3].power_db});
   scenario.configure();

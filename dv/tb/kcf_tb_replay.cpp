@@ -20,8 +20,9 @@ constexpr uint64_t kFlushExtra = 16;
 
 // Same cycle plan as the bench: APB writes two cycles apart, and the first
 // pulse complete long before the stream starts
-Replay::Replay(Scenario& scenario, bool collect)
+Replay::Replay(Scenario& scenario, bool collect, bool double_model)
     : scenario_(scenario), model_(scenario.bench().config()), collect_(collect) {
+  model_.enable_double(double_model);
   cycle_ = kResetCycle;
   model_.reset(cycle_);
   cycle_ += 3;
@@ -91,6 +92,7 @@ void Replay::advance() {
     if (!collect_) continue;
     for (int lane = 0; lane < scenario_.bench().config().lanes; ++lane) {
       output_.emplace_back(beat.samples[lane].i / 32768.0, beat.samples[lane].q / 32768.0);
+      ideal_.push_back(beat.ideal[lane] / 32768.0);
     }
   }
 }

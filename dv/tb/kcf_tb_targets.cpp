@@ -216,8 +216,10 @@ void estimate_papr(TestContext& context, const Setup& setup, int measured_window
         output.begin() + (measured_windows + 1) * symbol_beats * lanes);
     const double papr = measure_papr_db(measured, kPaprProbability);
     const std::vector<kcf::PeakEvent>& peaks = replay.model().peaks();
-    if (!context.study.empty()) study.records.push_back(study_record(scenario, replay, symbol_beats * lanes,
-                                                            (measured_windows + 1) * symbol_beats * lanes));
+    if (!context.study.empty()) {
+      study.records.push_back(study_record(scenario, replay, symbol_beats * lanes,
+                                           (measured_windows + 1) * symbol_beats * lanes));
+    }
     const int drops = total_drops(peaks);
     drop_sum += drops;
     papr_sum += papr;
@@ -315,15 +317,55 @@ void test_papr_edges(TestContext& context) { run_papr_set(context, PaprSet::Edge
 // accuracy
 // =============================================================================
 
+namespace {
+
+// Model alone: fixed-point output against the double model over N seeds
+void estimate_accuracy(TestContext& context, const Setup& setup, int windows) {
+  Bench& bench = context.bench;
+  const int lanes = bench.config().lanes;
+  double worst = 1e9;
+  for (int s = 0; s < context.estimate_seeds; ++s) {
+    TestContext seeded{bench, context.prototype_file, context.seed + s};
+    Scenario scenario(seeded, setup);
+    Replay replay(scenario, true, true);
+    const uint64_t symbol_beats = scenario.source().symbol_length() / lanes;
+    std::vector<uint64_t> markers;
+    for (int w = 0; w < windows; ++w) markers.push_back(w * symbol_beats);
+    replay.push_until(windows * symbol_beats, markers);
+    replay.flush();
+    double error = 0.0;
+    double power = 0.0;
+    for (size_t n = 0; n < replay.output().size(); ++n) {
+      error += std::norm(replay.output()[n] - replay.ideal()[n]);
+      power += std::norm(replay.ideal()[n]);
+    }
+    const double below = to_db(power / error);
+    worst = std::min(worst, below);
+    char text[120];
+    std::snprintf(text, sizeof text, "seed %llu: error %.1f dB below signal power",
+                  static_cast<unsigned long long>(seeded.seed), below);
+    bench.note(text);
+  }
+  char text[80];
+  std::snprintf(text, sizeof text, "smallest margin %.1f dB", worst);
+  bench.note(text);
+}
+
+}  // namespace
+
 void test_accuracy(TestContext& context) {
   Bench& bench = context.bench;
-  bench.reset();
   const PaprPlan plan = papr_plan(bench);
   Setup setup;
   setup.carriers = plan.carriers;
   setup.rms_dbfs = -14.0;
   setup.threshold_db = 6.0;
   setup.guard = plan.guard;
+  if (context.estimate_seeds > 0) {
+    estimate_accuracy(context, setup, 4);
+    return;
+  }
+  bench.reset();
   Scenario scenario(context, setup);
   scenario.configure();
 

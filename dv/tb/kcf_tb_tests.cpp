@@ -1008,10 +1008,40 @@ EvmSet measure_windows(Scenario& scenario, int first, int last) {
   return set;
 }
 
+// Model alone over N seeds: the spread after settling and after a recommit
+void estimate_fairness(TestContext& context, const Setup& setup, int settle, int windows) {
+  Bench& bench = context.bench;
+  double worst = 0.0;
+  for (int s = 0; s < context.estimate_seeds; ++s) {
+    TestContext seeded{bench, context.prototype_file, context.seed + s};
+    Scenario scenario(seeded, setup);
+    Replay replay(scenario, true);
+    const uint64_t symbol_beats = scenario.source().symbol_length() / bench.config().lanes;
+    std::vector<uint64_t> markers;
+    for (int w = 0; w < windows; ++w) markers.push_back(w * symbol_beats);
+    replay.push_until(windows * symbol_beats, markers);
+    replay.flush();
+    double low = 1e30;
+    double high = 0.0;
+    for (int k = 0; k < scenario.source().carriers(); ++k) {
+      const double evm2 = measure_evm2(scenario.source(), k, replay.output(), settle, windows);
+      low = std::min(low, std::sqrt(evm2) / setup.carriers[k].budget);
+      high = std::max(high, std::sqrt(evm2) / setup.carriers[k].budget);
+    }
+    worst = std::max(worst, high / low);
+    char text[120];
+    std::snprintf(text, sizeof text, "seed %llu: EVM/budget spread %.3f after %d windows",
+                  static_cast<unsigned long long>(seeded.seed), high / low, settle);
+    bench.note(text);
+  }
+  char text[80];
+  std::snprintf(text, sizeof text, "largest spread %.3f", worst);
+  bench.note(text);
+}
+
 // Four carriers over 10 dB of power and 2:1 of budget, one window per symbol
 void test_fairness(TestContext& context) {
   Bench& bench = context.bench;
-  bench.reset();
   const int carriers = std::min(4, bench.config().carriers);
   Setup setup;
   const double offsets[] = {-300e6, -120e6, 60e6, 260e6};
@@ -1026,13 +1056,18 @@ void test_fairness(TestContext& context) {
   }
   setup.rms_dbfs = -13.0;
   setup.threshold_db = 6.0;
+  const int settle = 16;
+  const int before_swap = settle + 4;
+  const int after_swap = 4;
+  if (context.estimate_seeds > 0) {
+    estimate_fairness(context, setup, settle, before_swap + after_swap);
+    return;
+  }
+  bench.reset();
   Scenario scenario(context, setup);
   scenario.configure();
 
   const int symbol_beats = scenario.source().symbol_length() / bench.config().lanes;
-  const int settle = 16;
-  const int before_swap = settle + 4;
-  const int after_swap = 4;
   for (int w = 0; w < before_swap + after_swap; ++w) scenario.queue_window(symbol_beats);
 
   // Estimates per window, read once each window's update is published

@@ -111,12 +111,13 @@ class Scenario {
 // cycle, so that a test can place its stimulus before the run
 class Replay {
  public:
-  explicit Replay(Scenario& scenario, bool collect = false);
+  explicit Replay(Scenario& scenario, bool collect = false, bool double_model = false);
 
   kcf::Model& model() { return model_; }
   uint64_t cycle() const { return cycle_; }
   uint64_t beats() const { return next_beat_; }
   const std::vector<Complex>& output() const { return output_; }
+  const std::vector<Complex>& ideal() const { return ideal_; }  // double model, if on
 
   void apply(const std::vector<RegisterWrite>& writes);
   void commit();
@@ -146,6 +147,7 @@ class Replay {
   int64_t window_begin_ = -1;
   std::deque<PowerBeat> power_;
   std::vector<Complex> output_;
+  std::vector<Complex> ideal_;
 };
 
 // =============================================================================

@@ -32,6 +32,7 @@ struct WindowCtx {
 struct ModelPeak {
   int pos = 0;
   int win = 0;
+  bool guarded = false;
   Sample d[3];  // d[m-1], d[m], d[m+1]
 };
 
@@ -39,9 +40,10 @@ struct ModelPeak {
 struct Verdict {
   bool level = false;     // condition 1
   bool rise = false;      // condition 2
-  bool guard = false;     // condition 3
+  bool guard = false;     // condition 3, the four positions after m
+  bool guarded = false;   // a larger power 5 to G positions after m
   bool above = false;     // e[m] > T2 alone
-  int64_t blocker = -1;   // first m + j that broke condition 3
+  int64_t blocker = -1;   // first m + j that broke condition 3 or the guard
   bool tie = false;       // some e[m + j] equal to e[m] inside the guard
   bool qualified() const { return level && rise && guard; }
 };
@@ -128,7 +130,7 @@ class DetectModel {
 
     Verdict v;
     const __int128 d = 2 * e1 - e0 - e2;
-    const __int128 lhs = 8 * d * (t2 - e1);
+    const __int128 lhs = 4 * d * (t2 - e1);
     const __int128 rhs = __int128(e2 - e0) * (e2 - e0);
     v.above = e1 > t2;
     v.level = v.above || lhs < rhs;
@@ -137,9 +139,12 @@ class DetectModel {
     for (int j = 1; j <= ctx.guard; j++) {
       const int64_t ej = power(m + j);
       if (ej == e1) v.tie = true;
-      if (e1 < ej && v.guard) {
+      if (e1 >= ej || v.blocker >= 0) continue;
+      v.blocker = m + j;
+      if (j <= 4) {
         v.guard = false;
-        v.blocker = m + j;
+      } else {
+        v.guarded = true;
       }
     }
     return v;
@@ -154,6 +159,7 @@ class DetectModel {
       ModelPeak peak;
       peak.pos = p;
       peak.win = (window_of_beat(b) + first_parity) & 1;
+      peak.guarded = judge(m).guarded;
       peak.d[0] = det(m - 1);
       peak.d[1] = det(m);
       peak.d[2] = det(m + 1);

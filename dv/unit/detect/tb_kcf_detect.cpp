@@ -34,7 +34,7 @@ static const int GUARD_MAX = 64;
 static const int LATENCY = 24 + GUARD_MAX / POSITIONS + 1;
 
 static const int DET_W = 18;
-static const int PEAK_W = 4 + 6 * DET_W;
+static const int PEAK_W = 5 + 6 * DET_W;
 static const int CTX_W = 26;
 
 static const double PI = 3.14159265358979323846;
@@ -61,6 +61,7 @@ struct DutPeak {
   bool valid = false;
   int win = 0;
   int pos = 0;
+  bool guarded = false;
   Sample d[3];
 };
 
@@ -70,6 +71,7 @@ static DutPeak read_peak(const uint32_t* words, int slot) {
   p.valid = field(words, base + PEAK_W - 1, 1) != 0;
   p.win = int(field(words, base + PEAK_W - 2, 1));
   p.pos = int(field(words, base + PEAK_W - 4, 2));
+  p.guarded = field(words, base + PEAK_W - 5, 1) != 0;
   for (int s = 0; s < 3; s++) {
     const int lo = base + (2 - s) * 2 * DET_W;
     p.d[s].q = sext(field(words, lo, DET_W), DET_W);
@@ -201,6 +203,7 @@ struct Cover {
   int64_t beat_edge_pair = 0;
   int64_t ties = 0;
   int64_t cross_window = 0;
+  int64_t guarded = 0;
   int64_t guard4 = 0;
   int64_t guard64 = 0;
   int64_t full_scale = 0;
@@ -357,15 +360,17 @@ class Bench {
         continue;
       }
       const ModelPeak& w = want[size_t(k)];
-      bool same = got[k].valid && got[k].pos == w.pos && got[k].win == w.win;
+      bool same = got[k].valid && got[k].pos == w.pos && got[k].win == w.win &&
+                  got[k].guarded == w.guarded;
       for (int s = 0; s < 3; s++) same = same && got[k].d[s].i == w.d[s].i && got[k].d[s].q == w.d[s].q;
       if (!same) {
         char text[256];
         snprintf(text, sizeof(text),
-                 "slot %d: got valid %d pos %d win %d center (%d, %d), want pos %d win %d "
-                 "center (%d, %d)",
-                 k, int(got[k].valid), got[k].pos, got[k].win, got[k].d[1].i, got[k].d[1].q,
-                 w.pos, w.win, w.d[1].i, w.d[1].q);
+                 "slot %d: got valid %d pos %d win %d guarded %d center (%d, %d), want pos %d "
+                 "win %d guarded %d center (%d, %d)",
+                 k, int(got[k].valid), got[k].pos, got[k].win, int(got[k].guarded),
+                 got[k].d[1].i, got[k].d[1].q, w.pos, w.win, int(w.guarded), w.d[1].i,
+                 w.d[1].q);
         report(beat, text);
       }
     }
@@ -388,6 +393,7 @@ class Bench {
         cover.by_position[p]++;
         if (!v.above) cover.parabola_only++;
         if (v.tie) cover.ties++;
+        if (v.guarded) cover.guarded++;
         if (ctx.guard == GUARD_MIN) cover.guard4++;
         if (ctx.guard == GUARD_MAX) cover.guard64++;
         const int64_t last_beat = (m + ctx.guard) / POSITIONS;
@@ -545,6 +551,7 @@ static bool scenario_guard_pairs(Bench& bench, std::string& note) {
   seg.en_rate = 0.7;
   bench.run(seg);
   bool ok = need(bench.cover.beat_edge_block > 20, "a block across a beat edge", note);
+  ok &= need(bench.cover.guarded > 20, "a guarded peak", note);
   ok &= need(bench.cover.beat_edge_pair > 20, "a pair across a beat edge", note);
   if (LANES == 2) {
     ok &= need(bench.cover.lane_edge_block > 20, "a block across a lane edge", note);

@@ -51,7 +51,13 @@ inline int64_t asr(int64_t value, int shift) { return value >> shift; }
 struct Request {
   int32_t before_i, before_q, center_i, center_q, after_i, after_q;
   uint32_t threshold;
+  uint32_t level = 0x8000;  // Q1.15, at most 0x8000
 };
+
+// Threshold that the correction aims at
+inline uint32_t target(const Request &req) {
+  return uint32_t((uint64_t(req.threshold) * req.level + (uint64_t(1) << 14)) >> 15);
+}
 
 struct Result {
   int32_t c_i, c_q;
@@ -106,7 +112,7 @@ inline Result compute(const Request &req) {
     const int64_t x = ((h >> 11) * y2) >> 24;
     const int64_t x2 = (x * x) >> 24;
     const int64_t q = (x2 * v2) >> 24;
-    const int s = w + 2 * k - 2 * j - 3;
+    const int s = w + 2 * k - 2 * j - 2;
     if (s > 0)
       u = U_MAX;
     else
@@ -119,7 +125,7 @@ inline Result compute(const Request &req) {
   const int64_t f = sqrt_c0(seg) + asr(sqrt_c1(seg) * x, 16) - ((sqrt_c2(seg) * ((x * x) >> 15)) >> 22);
 
   // Gain
-  const int64_t p = int64_t(req.threshold) * y2;
+  const int64_t p = int64_t(target(req)) * y2;
   const int64_t y = (k <= 16) ? (p >> (16 - k)) : (p << 1);
   const int64_t g = (f > y) ? f - y : 0;
 

@@ -25,6 +25,7 @@
 static const int EXCESS_LAT = 40;
 static const int DET_W = 18;
 static const int THR_W = 16;
+static const int LEVEL_W = 16;
 static const int CORR_W = 19;
 static const int CSQ_W = 26;
 static const int DET_MAX = (1 << (DET_W - 1)) - 1;
@@ -95,6 +96,8 @@ static void drive_request(Vkcf_excess &dut, const Request &r) {
   put_bits(w, 2 * iq + DET_W, DET_W, uint32_t(d.before_i));
   put_bits(w, 2 * iq, DET_W, uint32_t(d.before_q));
   int lsb = 3 * iq;
+  put_bits(w, lsb, LEVEL_W, d.level);
+  lsb += LEVEL_W;
   put_bits(w, lsb, THR_W, d.threshold);
   lsb += THR_W;
   put_bits(w, lsb, 1, r.bank);
@@ -164,10 +167,10 @@ static double exact_error(const excess_algo::Request &r, int c_i, int c_q) {
   if (e1 > 0) {
     const real a = e2 - e0;
     const real d = 2 * e1 - e0 - e2;
-    real eh = (d > 0) ? e1 + a * a / (8 * d) : e1;
+    real eh = (d > 0) ? e1 + a * a / (4 * d) : e1;
     eh = std::min(eh, real(1.25) * e1);
     const real height = std::sqrt(eh) / 32768;
-    const real thr = real(r.threshold) / 65536;
+    const real thr = real(excess_algo::target(r)) / 65536;
     if (height > thr) {
       const real mag = std::sqrt(e1);
       ci = r.center_i / mag * (height - thr);
@@ -204,9 +207,18 @@ class Stimulus {
 
   uint32_t threshold() { return uint32_t(uniform(0, 65535)); }
 
+  // The reset levels half of the time, any allowed level otherwise
+  uint32_t level() {
+    const int64_t pick = uniform(0, 3);
+    if (pick == 0) return 0x8000;
+    if (pick == 1) return 0x799A;
+    return uint32_t(uniform(0, 0x8000));
+  }
+
   excess_algo::Request make(Kind kind) {
     excess_algo::Request r{};
     r.threshold = threshold();
+    r.level = level();
     switch (kind) {
       case KIND_FULL_RANGE:
         fill(r, DET_MIN, DET_MAX);
@@ -266,6 +278,7 @@ class Stimulus {
         const double mag = std::sqrt(double(r.center_i) * r.center_i + double(r.center_q) * r.center_q) / 32768;
         const double target = mag * (1.0 + std::ldexp(unit(), -int(uniform(2, 24))) - 0.01 * unit());
         r.threshold = uint32_t(std::max(0.0, std::min(65535.0, std::floor(target * 65536))));
+        r.level = 0x8000;
         break;
       }
       case KIND_ZERO_THRESHOLD:
@@ -462,15 +475,17 @@ static std::vector<excess_algo::Request> directed_cases() {
   std::vector<excess_algo::Request> list;
   const int extremes[] = {0, 1, -1, 32767, -32768, 83230, -83230, DET_MAX, DET_MIN};
   const uint32_t thresholds[] = {0, 1, 32768, 65535};
+  const uint32_t levels[] = {0, 0x799A, 0x8000};
   for (int ci : extremes)
     for (int cq : extremes)
-      for (uint32_t t : thresholds) {
-        list.push_back({ci, cq, ci, cq, ci, cq, t});
-        list.push_back({ci / 2, cq / 2, ci, cq, ci / 2, cq / 2, t});
-        list.push_back({0, 0, ci, cq, 0, 0, t});
-        list.push_back({ci, cq, ci, cq, 0, 0, t});
-        list.push_back({DET_MIN, DET_MIN, ci, cq, DET_MAX, DET_MAX, t});
-      }
+      for (uint32_t t : thresholds)
+        for (uint32_t l : levels) {
+          list.push_back({ci, cq, ci, cq, ci, cq, t, l});
+          list.push_back({ci / 2, cq / 2, ci, cq, ci / 2, cq / 2, t, l});
+          list.push_back({0, 0, ci, cq, 0, 0, t, l});
+          list.push_back({ci, cq, ci, cq, 0, 0, t, l});
+          list.push_back({DET_MIN, DET_MIN, ci, cq, DET_MAX, DET_MAX, t, l});
+        }
   return list;
 }
 
