@@ -262,10 +262,11 @@ that is not guarded is primary and never merged.
 
 A secondary peak is one that the guard would have passed over. It is a
 smaller local maximum followed by a larger one within G, or a peak within G
-after an accepted one. Its own pulse is needed because the main lobe of the
-pulse of a band-filling carrier set is about two samples wide, far narrower
-than the guards that generator capacity requires. The reserve of three free
-generators keeps the drop rate of primary peaks at that of the full guard.
+after the last primary peak. It needs its own pulse because the main lobe of
+the pulse of a band-filling carrier set is about two samples wide, far
+narrower than the guards that generator capacity requires. The reserve of
+three free generators limits the drops of later primary peaks that secondary
+starts can cause.
 
 Two peaks of one beat lie at most three positions apart. When the first gets
 a generator the second is merged by rule 1, and when the first is dropped no

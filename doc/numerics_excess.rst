@@ -24,9 +24,10 @@ integer form, with T in LSB 2^-16 and L in LSB 2^-15, the target is::
 
   T' = (T * L + 2^14) >> 15
 
-L is at most 0x8000, so T' never exceeds T and has the format of T. The product is formed in the first stages of the
-pipeline, alongside the energies, and T' is only needed in the gain step, so
-the latency does not depend on it.
+L is at most 0x8000, so T' never exceeds T and has the format of T. The
+product is formed in the first stages of the pipeline, alongside the
+energies, and T' is only needed in the gain step, so the latency does not
+depend on it.
 
 The real-arithmetic definition of the correction is the following. With
 e_j = dI_j^2 + dQ_j^2 for the detection samples d[m-1], d[m] and d[m+1], the
@@ -47,7 +48,7 @@ correction as c = d[m] g with the gain
 where u is limited to 1/4 (the same limit as eh <= 1.25 e_m) and g to
 g >= 0. The gain never exceeds sqrt(1.25), so it has a fixed-point format,
 and the reciprocal square root of e_m, which can be as large as 2^15, only
-enters through T / \|d[m]\|.
+enters through T' / \|d[m]\|.
 
 Integer algorithm
 =================
