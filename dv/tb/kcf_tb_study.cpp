@@ -9,6 +9,7 @@
 #include <map>
 #include <utility>
 
+#include "kcf_model_numerics.h"
 #include "kcf_tb_study.h"
 
 namespace kcf_tb {
@@ -186,7 +187,6 @@ double StudyRun::estimate(const std::vector<Complex>& d, const std::vector<doubl
     };
     const double left = std::norm(mid(m - 1));
     const double right = std::norm(mid(m));
-    double best = center;
     double e0 = left, e1 = center, e2 = right;
     double base_offset = 0.0;
     if (left > center && left >= right) {
@@ -195,7 +195,7 @@ double StudyRun::estimate(const std::vector<Complex>& d, const std::vector<doubl
       e0 = center; e1 = right; e2 = after; base_offset = 0.5;
     }
     const double dd = 2.0 * e1 - e0 - e2;
-    best = e1;
+    double best = e1;
     double local = 0.0;
     if (dd > 0.0) {
       best = std::min(e1 + (e2 - e0) * (e2 - e0) / (8.0 * dd), 1.25 * e1);
@@ -217,8 +217,7 @@ std::vector<Complex> StudyRun::run(const std::vector<Complex>& input,
   const int guard = options_.no_guard ? 4 : (options_.guard > 0 ? options_.guard : guard_);
   const double threshold = threshold_;
   const int lane_shift = config.lanes == 2 ? 1 : 0;
-  static const double taps[15] = {83263, -27277, 15806, -10711, 7759, -5800, 4393, -3335,
-                                  2516,  -1876,  1372,  -977,   672,  -440,  403};
+  const std::vector<double>& taps = kcf::Interpolator::get().ideal;
 
   std::vector<Complex> x = input;
   const int64_t size = static_cast<int64_t>(x.size());
@@ -242,8 +241,8 @@ std::vector<Complex> StudyRun::run(const std::vector<Complex>& input,
       for (int k = 0; k < 15; ++k) {
         const int64_t early = n - k;
         const int64_t late = n + 1 + k;
-        if (early >= 0) sum += x[early] * (taps[k] / 131072.0);
-        if (late < size) sum += x[late] * (taps[k] / 131072.0);
+        if (early >= 0) sum += x[early] * taps[k];
+        if (late < size) sum += x[late] * taps[k];
       }
       d[2 * n + 1] = sum;
     }
