@@ -81,6 +81,8 @@ fair_drift         Mean log weight of the carriers in use through power steps
 proto_release      Prototype slot released once a moved carrier's table is in force
 fair_estimate      EVM estimate against measured EVM: band-filling, single carriers
                    of 60 and 20 MHz, and a carrier moved at a swap
+papr_mixed         PAPR target on channels of 20 to 100 MHz across the band, no drop
+papr_edges         PAPR target on two 100 MHz channels at the band edges, no drop
 =================  ==============================================================
 
 The model tests (``make -C dv/model check``) include ``injected_saturation``,
@@ -104,6 +106,8 @@ Peak qualified only by the parabolic height          unit_detect
 Two peaks closer than the guard across a lane edge   unit_detect
 Two peaks closer than the guard across a beat edge   unit_detect
 Merged peak                                          random, burst
+Secondary peak started                               papr_full, papr_mixed
+Secondary peak merged in a later iteration           papr_full, papr_mixed
 Dropped peak with every generator busy               burst
 Generator reused on the first free beat              burst
 Start in each lane and phase                         random
@@ -140,6 +144,23 @@ leaves to the test.
   4x-interpolated output over its mean power, and it is compared with the
   threshold, which is set 7 dB above the RMS of the input. Cancellation lowers
   the output power by about 0.07 dB with carriers that fill the band.
+* Every PAPR test fails on a dropped peak. The band-filling tests use guard 40
+  in the large build and 64 in the small one. Their carrier sets and the
+  drops that the model alone gives per run are listed in the table below.
+
+  ==========  ==========================================  =====  =====
+  Test        Channels (large build, then small build)    Large  Small
+  ==========  ==========================================  =====  =====
+  papr_full   Eight of 100 MHz 112 MHz apart, edges at    0.00   0.19
+              +-442 MHz. Four of 100 MHz 114.7 MHz
+              apart, edges at +-221 MHz.
+  papr_mixed  100, 40, 100, 20, 60, 100, 80 and 100 MHz   0.00   0.19
+              40 MHz apart, edges at +-440 MHz. 20, 100,
+              60 and 100 MHz 52.7 MHz apart, edges at
+              +-219 MHz.
+  papr_edges  Two of 100 MHz with edges at +-440 MHz.     0.00   0.06
+              Two of 100 MHz with edges at +-219 MHz.
+  ==========  ==========================================  =====  =====
 * The specification does not give the pipeline step of an assignment relative
   to the beat of its peak, so the model knows the first cycle of a pass that
   waits for a free bank only to within four beats. Tests keep window starts
@@ -148,6 +169,136 @@ leaves to the test.
 * A commit request and a window start that takes a complete pulse of a weight
   update can meet in one cycle. The order is free there, so the model flags
   the case and no test depends on it.
+
+*******************
+PAPR residual study
+*******************
+
+The peak rule, the correction and the allocation were changed after the
+study in this section, which split the residual of the PAPR target on
+carriers that fill plus and minus 0.45 Fs into its causes. It was run on the
+reference model alone with ``make papr_study``, which runs
+``kcf_tb +test=papr_full +estimate=16 +study=causes`` in both builds. The
+carrier sets and guards are those of papr_full, on the 16 OFDM seeds from
+1212, with T 7 dB above the RMS.
+
+Method
+======
+
+For each seed the testbench takes the input record and the pulse that the
+fixed-point model built and runs the algorithm again in double precision
+(``dv/tb/kcf_tb_study.cpp``). Switches remove one cause at a time with an
+oracle. The exact height is the peak of the band-limited input of the
+iteration, used both to qualify and to correct. The exact placement puts the
+pulse at the true peak, interpolated from the pulse taps. Further switches
+set the guard to 4 with nothing merged, give every accepted peak a generator,
+or add an iteration. Without switches the run reproduces the fixed-point
+model as it was before the change, with 7.53 dB from both over the 16 seeds in
+the large build and 7.66 dB from both over the first four seeds in the small
+build.
+
+Every output sample of the 4x-interpolated output above T + 0.3 dB is also
+assigned one cause from what the last iteration did there. Regrowth means the
+point was at or below T at the input of the last iteration. Otherwise the
+decision of the last iteration at the nearest local maximum gives the cause:
+the estimate stayed below T while the 4x peak was above, a larger power within
+G after it suppressed it, it was merged, it was dropped, or it was started and
+left above T by the height estimate or by the pulse placed off the peak,
+whichever shortfall is larger.
+
+Results
+=======
+
+The table below gives the 1e-4 point of the output, in dB above the RMS and
+as a mean over the 16 seeds, with the algorithm that was in force before the
+change and one cause removed at a time.
+
+==============================================  ======  ======
+Cause removed                                   Large   Small
+==============================================  ======  ======
+None                                            7.53    7.67
+Height estimate                                 7.24    7.55
+Pulse placement                                 7.50    7.61
+Height estimate and placement                   7.17    7.54
+Guard and merging (guard 4, no drop)            7.50    7.52
+Drops                                           7.53    7.67
+Regrowth of the last iteration (one more)       7.53    7.57
+==============================================  ======  ======
+
+The table below splits the output samples above T + 0.3 dB by cause, in
+units of 1e-4 of all output samples. The target needs a total below 1.
+
+==============================================  ======  ======
+Cause                                           Large   Small
+==============================================  ======  ======
+Height estimate, peak started                   2.79    3.31
+Height estimate, peak never qualified           0.87    0.47
+Guard, larger peak within G after               1.24    2.31
+Guard, merged after an accepted peak            0.58    1.42
+Pulse placement off the peak                    0.01    0.02
+Regrowth of the last iteration                  0       0
+Dropped peaks                                   0       0
+No decision within 1.5 samples                  0.23    0.27
+Total                                           5.72    7.79
+==============================================  ======  ======
+
+Against the 4x peak, the three-point power parabola was 0.057 dB low on
+average in the large build, with 1% of the started peaks more than 0.50 dB
+low and 99% less than 0.12 dB high. The small build gave 0.052, 0.50 and
+0.12 dB. Over a run the iterations of the large build started 3104, 2547 and
+2188 peaks and merged 871, 733 and 608, and those of the small build started
+2456 and 2170 and merged 1128 and 1026. 0.06 and 0.19 peaks were dropped per
+run, all in the first iteration.
+
+The height estimate was the main cause in both builds, and the guard was as
+large in the small build, where guard 64 is needed for generator capacity.
+Placement off the peak, drops and regrowth contributed almost nothing. The
+change therefore doubles the parabola excess, lets each iteration aim below
+T, and gives a generator to peaks that the guard passes over from the second
+iteration on.
+
+Figures after the change
+========================
+
+The values of the change (excess factor, levels, reserve, secondary guard)
+were chosen on the seeds from 1212 with ``+study=candidates``,
+``+study=tune`` and ``+study=reserve``. A reserve of 4 gives the small build
+the drop rate it had before the change, but its 1e-4 point then lies 0.33 dB
+above the threshold on average, so the reserve is 3. The table below gives
+the fixed-point model alone on the 16 seeds from 9000, which played no part
+in the choice (``kcf_tb +test=NAME +estimate=16 +seed=9000``). A run with a
+drop counts as a failure, so each entry gives the number of runs without a
+drop, the mean and the largest 1e-4 point of those runs in dB, and the mean
+drops per run.
+
+===========  =========================  =========================
+Test         Large                      Small
+===========  =========================  =========================
+papr_full    16, 7.09, 7.11, 0.00       13, 7.22, 7.26, 0.19
+papr         16, 7.08, 7.11, 0.00       16, 7.03, 7.06, 0.00
+papr_mixed   16, 7.13, 7.15, 0.00       13, 7.41, 7.45, 0.19
+papr_edges   16, 7.13, 7.16, 0.00       15, 7.44, 7.47, 0.06
+===========  =========================  =========================
+
+The other targets were checked on the model alone in the same way, on four
+seeds from each test's own seed (``+estimate=4``). The table below gives the
+results. The error against the double model is taken over the whole output
+of each run.
+
+=============================================  ==========  ==========  ========
+Figure                                         Large       Small       Target
+=============================================  ==========  ==========  ========
+Error below signal power, accuracy (smallest)  78.0 dB     78.5 dB     70 dB
+EVM/budget spread, fairness (largest)          1.110       1.055       1.15
+EVM/budget spread after the swap, fair_swap    1.148       1.128       1.15
+=============================================  ==========  ==========  ========
+
+The small build misses the target on the mixed and the edge sets, which are
+known failures. The split of the previous section was run on the papr_full
+sets only. For these two sets the double run was repeated on four seeds with
+the change in place (``+study=chosen``). With the exact height the edge pair
+still reaches 7.32 dB, and the mixed set needs a third iteration, or every
+secondary peak started with no reserve and no drop, to reach 7.31 dB.
 
 **************
 Planted faults

@@ -948,12 +948,16 @@ void test_papr(TestContext& context) {
   setup.rms_dbfs = -13.0;
   setup.threshold_db = 7.0;
   setup.guard = large ? 32 : 24;
+  const int windows = large ? 9 : 17;
+  if (context.estimate_seeds > 0) {
+    estimate_papr(context, setup, windows - 1);
+    return;
+  }
   Scenario scenario(context, setup);
   scenario.configure();
 
   // At least 2.5e5 samples measured after the first window
   const int symbol_beats = scenario.source().symbol_length() / bench.config().lanes;
-  const int windows = large ? 9 : 17;
   for (int w = 0; w < windows; ++w) scenario.queue_window(symbol_beats);
   scenario.run_windows();
   scenario.finish();
@@ -1011,7 +1015,6 @@ void test_fairness(TestContext& context) {
     return;
   }
   Bench& bench = context.bench;
-  bench.reset();
   const int carriers = std::min(4, bench.config().carriers);
   Setup setup;
   const double offsets[] = {-300e6, -120e6, 60e6, 260e6};
@@ -1026,13 +1029,14 @@ void test_fairness(TestContext& context) {
   }
   setup.rms_dbfs = -13.0;
   setup.threshold_db = 6.0;
+  const int settle = 16;
+  const int before_swap = settle + 4;
+  const int after_swap = 4;
+  bench.reset();
   Scenario scenario(context, setup);
   scenario.configure();
 
   const int symbol_beats = scenario.source().symbol_length() / bench.config().lanes;
-  const int settle = 16;
-  const int before_swap = settle + 4;
-  const int after_swap = 4;
   for (int w = 0; w < before_swap + after_swap; ++w) scenario.queue_window(symbol_beats);
 
   // Estimates per window, read once each window's update is published
@@ -1119,6 +1123,8 @@ const std::vector<TestCase>& test_list() {
       {"fair_drift", 2525, test_fair_drift},
       {"proto_release", 2626, test_proto_release},
       {"fair_estimate", 2727, test_fair_estimate},
+      {"papr_mixed", 2727, test_papr_mixed},
+      {"papr_edges", 2828, test_papr_edges},
   };
   return tests;
 }

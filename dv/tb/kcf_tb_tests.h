@@ -23,6 +23,7 @@ struct TestContext {
   std::string prototype_file;
   uint64_t seed;
   int estimate_seeds = 0;  // +estimate=N, runs the bare model on N seeds instead
+  std::string study;       // +study=causes|candidates|all, with +estimate
 };
 
 struct TestCase {
@@ -110,12 +111,13 @@ class Scenario {
 // cycle, so that a test can place its stimulus before the run
 class Replay {
  public:
-  explicit Replay(Scenario& scenario, bool collect = false);
+  explicit Replay(Scenario& scenario, bool collect = false, bool double_model = false);
 
   kcf::Model& model() { return model_; }
   uint64_t cycle() const { return cycle_; }
   uint64_t beats() const { return next_beat_; }
   const std::vector<Complex>& output() const { return output_; }
+  const std::vector<Complex>& ideal() const { return ideal_; }  // double model, if on
 
   void apply(const std::vector<RegisterWrite>& writes);
   void commit();
@@ -145,6 +147,7 @@ class Replay {
   int64_t window_begin_ = -1;
   std::deque<PowerBeat> power_;
   std::vector<Complex> output_;
+  std::vector<Complex> ideal_;
 };
 
 // =============================================================================
@@ -171,6 +174,9 @@ void check_exact_latency(Bench& bench, uint64_t first, uint64_t last);
 // =============================================================================
 
 void test_papr_full(TestContext& context);
+void test_papr_mixed(TestContext& context);
+void test_papr_edges(TestContext& context);
+void estimate_papr(TestContext& context, const Setup& setup, int measured_windows);
 void test_accuracy(TestContext& context);
 void test_burst_all(TestContext& context);
 void test_straddle(TestContext& context);
