@@ -358,6 +358,9 @@ struct StraddleVariant {
 // Neighbouring samples of the two peaks add, cancel or stay apart, depending
 // on the phase between them, so each case takes the first variant that
 // gives the intended decisions
+// Positions of the short guard test, beyond which a lower peak is guarded
+constexpr int kSecondaryGuard = 4;
+
 const StraddleVariant kStraddleVariants[] = {
     {0.45, kPi}, {0.45, 0.5 * kPi}, {0.55, kPi},      {0.40, kPi},
     {0.55, 0.5 * kPi}, {0.45, 0.0}, {0.35, 0.5 * kPi}, {0.40, 0.0},
@@ -410,8 +413,9 @@ std::vector<std::pair<int64_t, kcf::PeakOutcome>> case_peaks(
 }
 
 // Closer than the guard, the higher earlier peak qualifies and the later one
-// merges, while a lower earlier peak fails the guard test. Beyond the guard
-// both peaks start.
+// merges. A lower earlier peak within four positions fails the guard test,
+// and one further away is guarded, which the first iteration merges. Beyond
+// the guard both peaks start.
 bool case_holds(const std::vector<kcf::PeakEvent>& peaks, const StraddleCase& item, int guard) {
   using Outcome = kcf::PeakOutcome;
   std::vector<std::pair<int64_t, Outcome>> want;
@@ -419,6 +423,8 @@ bool case_holds(const std::vector<kcf::PeakEvent>& peaks, const StraddleCase& it
     want = {{item.m1, Outcome::Started}, {item.m2, Outcome::Started}};
   } else if (item.higher_first) {
     want = {{item.m1, Outcome::Started}, {item.m2, Outcome::Merged}};
+  } else if (item.distance > kSecondaryGuard) {
+    want = {{item.m1, Outcome::Merged}, {item.m2, Outcome::Started}};
   } else {
     want = {{item.m2, Outcome::Started}};
   }
@@ -507,7 +513,9 @@ void test_straddle(TestContext& context) {
     if (!case_holds(bench.model().peaks(), item, guard)) {
       bench.fail("decisions of case " + item.name + " differ from the placement run");
     }
-    if (item.higher_first && item.distance <= guard) ++merged;
+    if (item.distance <= guard && (item.higher_first || item.distance > kSecondaryGuard)) {
+      ++merged;
+    }
     char text[160];
     std::snprintf(text, sizeof text, "m %lld and %lld (positions %d and %d): %s, variant %d",
                   static_cast<long long>(item.m1), static_cast<long long>(item.m2),
@@ -519,7 +527,7 @@ void test_straddle(TestContext& context) {
   bench.note("first iteration: " + std::to_string(counts.accepted[0]) + " accepted, " +
              std::to_string(counts.merged[0]) + " merged");
   require(bench, counts.merged[0] == static_cast<uint32_t>(merged),
-          "one merge for each case with the higher peak first");
+          "one merge for each case with the higher peak first or a guarded lower peak");
 }
 
 // =============================================================================

@@ -11,6 +11,7 @@ FAIR    := $(RTL)/kcf_pkg.sv \
            $(RTL)/kcf_fair_div.sv \
            $(RTL)/kcf_fair_acc.sv \
            $(RTL)/kcf_fair_split.sv \
+           $(RTL)/kcf_fair_operand.sv \
            $(RTL)/kcf_fair_loop.sv \
            $(RTL)/kcf_fair_math.sv \
            $(RTL)/kcf_fair.sv

@@ -18,6 +18,7 @@ CTRL    := $(PKG) \
            $(RTL)/kcf_fair_div.sv \
            $(RTL)/kcf_fair_acc.sv \
            $(RTL)/kcf_fair_split.sv \
+           $(RTL)/kcf_fair_operand.sv \
            $(RTL)/kcf_fair_loop.sv \
            $(RTL)/kcf_fair_math.sv \
            $(RTL)/kcf_fair.sv \
