@@ -13,6 +13,7 @@ module kcf_alloc #(
     input  kcf_pkg::kcf_peak_t       [CFG.lanes-1:0] peak,
     input  logic                                     peak_win,
     input  kcf_pkg::kcf_winctx_t     [          1:0] ctx,
+    input  kcf_pkg::kcf_levels_t     [          1:0] level_ctx,
     output kcf_pkg::kcf_excess_req_t                 req,
     output kcf_pkg::kcf_peak_evt_t                   evt,
     output logic                     [          1:0] bank_busy
@@ -99,7 +100,7 @@ module kcf_alloc #(
       in_peak[k].data.pos = peak[k].pos;
       in_peak[k].data.bank = ctx[peak[k].win].bank;
       in_peak[k].data.threshold = ctx[peak[k].win].threshold;
-      in_peak[k].data.level = ctx[peak[k].win].level[ITERATION];
+      in_peak[k].data.level = level_ctx[peak[k].win][ITERATION];
       in_peak[k].data.samples = peak[k][SAMPLES_W-1:0];
     end
 

@@ -18,6 +18,7 @@ module kcf_iteration #(
     output logic                                                        out_marker,
     output logic                                                        out_win,
     input  kcf_pkg::kcf_winctx_t   [          1:0]                      ctx,
+    input  kcf_pkg::kcf_levels_t   [          1:0]                      level_ctx,
     input  kcf_pkg::kcf_pulse_wr_t                                      pulse_wr,
     output logic                   [          1:0]                      bank_busy,
     output kcf_pkg::kcf_csq_t                                           csq,
@@ -62,6 +63,7 @@ module kcf_iteration #(
       .peak     (peak),
       .peak_win (peak_win),
       .ctx      (ctx),
+      .level_ctx(level_ctx),
       .req      (req),
       .evt      (peak_evt),
       .bank_busy(bank_busy)

@@ -143,17 +143,16 @@ package kcf_pkg;
   // Window context, fixed when the window's first beat is accepted
   // ---------------------------------------------------------------------------
 
-  // Cancellation level of every iteration
-  typedef logic [KCF_CFG.iterations-1:0][LEVEL_W-1:0] kcf_levels_t;
-
   typedef struct packed {
     logic               enable;
     logic [THR_W-1:0]   threshold;
     logic [GUARD_W-1:0] guard;
     logic               bank;
     logic               bank_valid;
-    kcf_levels_t        level;
   } kcf_winctx_t;
+
+  // Cancellation level of every iteration, kept beside the window context
+  typedef logic [KCF_CFG.iterations-1:0][LEVEL_W-1:0] kcf_levels_t;
 
   // ---------------------------------------------------------------------------
   // Sample path transfers
@@ -242,7 +241,6 @@ package kcf_pkg;
     logic               enable;
     logic [THR_W-1:0]   threshold;
     logic [GUARD_W-1:0] guard;
-    kcf_levels_t        level;
   } kcf_dpctl_t;
 
   typedef struct packed {

@@ -20,6 +20,8 @@ module kcf_regs #(
     output logic                                                                 pslverr,
     output kcf_pkg::kcf_dpctl_t                                                  ctl_active,
     output kcf_pkg::kcf_dpctl_t                                                  ctl_shadow,
+    output kcf_pkg::kcf_levels_t                                                 level_active,
+    output kcf_pkg::kcf_levels_t                                                 level_shadow,
     output kcf_pkg::kcf_carrier_t   [   CFG.carriers-1:0]                        table_active,
     output kcf_pkg::kcf_carrier_t   [   CFG.carriers-1:0]                        table_shadow,
     output kcf_pkg::kcf_fairctl_t                                                fairctl,
@@ -100,9 +102,10 @@ module kcf_regs #(
   localparam kcf_dpctl_t DPCTL_RESET = '{
       enable: 1'b0,
       threshold: THRESHOLD_RESET,
-      guard: GUARD_RESET,
-      level: level_reset()
+      guard: GUARD_RESET
   };
+
+  localparam kcf_levels_t LEVEL_RESET = level_reset();
 
   localparam kcf_carrier_t CARRIER_RESET = '{
       enable: 1'b0,
@@ -316,10 +319,10 @@ module kcf_regs #(
               if (paddr[7:4] == ROW_DP_LEVEL && level_hit) begin
                 map_hit = 1'b1;
                 map_access = ACCESS_SH;
-                map_rdata[LEVEL_W-1:0] = ctl_shadow.level[level_sel];
+                map_rdata[LEVEL_W-1:0] = level_shadow[level_sel];
               end else if (paddr[7:4] == ROW_ACT_LEVEL && level_hit) begin
                 map_hit = 1'b1;
-                map_rdata[LEVEL_W-1:0] = ctl_active.level[level_sel];
+                map_rdata[LEVEL_W-1:0] = level_active[level_sel];
               end
             end
           endcase
@@ -619,14 +622,20 @@ module kcf_regs #(
         ADDR_DP_ENABLE: ctl_shadow.enable <= wdata_q[0];
         ADDR_DP_THRESHOLD: ctl_shadow.threshold <= wdata_q[THR_W-1:0];
         ADDR_DP_GUARD: ctl_shadow.guard <= wdata_q[GUARD_W-1:0];
-        default: begin
-          for (int i = 0; i < ITERATIONS; i++) begin
-            if (addr_q[7:0] == {ROW_DP_LEVEL, 2'(i), 2'b00}) begin
-              ctl_shadow.level[i] <= wdata_q[LEVEL_W-1:0];
-            end
-          end
-        end
+        default: ;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_shadow <= LEVEL_RESET;
+    end else if (write_done && addr_q[11:4] == {REGION_CORE, ROW_DP_LEVEL}) begin
+      for (int i = 0; i < ITERATIONS; i++) begin
+        if (addr_q[3:2] == 2'(i)) begin
+          level_shadow[i] <= wdata_q[LEVEL_W-1:0];
+        end
+      end
     end
   end
 
@@ -635,6 +644,14 @@ module kcf_regs #(
       ctl_active <= DPCTL_RESET;
     end else if (commit_apply) begin
       ctl_active <= ctl_shadow;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_active <= LEVEL_RESET;
+    end else if (commit_apply) begin
+      level_active <= level_shadow;
     end
   end
 

@@ -116,6 +116,9 @@ module kcf_top #(
   logic                                            pwr_ready;
   kcf_dpctl_t                                      ctl_active;
   kcf_dpctl_t                                      ctl_shadow;
+  kcf_levels_t    [             1:0]               level_ctx;
+  kcf_levels_t                                     level_active;
+  kcf_levels_t                                     level_shadow;
   kcf_carrier_t   [CFG.carriers-1:0]               table_active;
   kcf_carrier_t   [CFG.carriers-1:0]               table_shadow;
   kcf_fairctl_t                                    fairctl;
@@ -156,6 +159,7 @@ module kcf_top #(
       .in_marker         (in_beat.marker),
       .in_win            (first_win),
       .ctx               (ctx),
+      .level_ctx         (level_ctx),
       .bank_busy         (bank_busy),
       .pulse_wr          (pulse_wr),
       .csq               (csq),
@@ -164,6 +168,8 @@ module kcf_top #(
       .pwr               (pwr),
       .ctl_active        (ctl_active),
       .ctl_shadow        (ctl_shadow),
+      .level_active      (level_active),
+      .level_shadow      (level_shadow),
       .table_active      (table_active),
       .table_shadow      (table_shadow),
       .fairctl           (fairctl),
@@ -222,6 +228,7 @@ module kcf_top #(
         .out_marker(stage_marker[iter+1]),
         .out_win   (stage_win[iter+1]),
         .ctx       (ctx),
+        .level_ctx (level_ctx),
         .pulse_wr  (pulse_wr),
         .bank_busy (bank_busy[iter]),
         .csq       (csq[iter]),
@@ -255,6 +262,8 @@ module kcf_top #(
       .pslverr           (pslverr),
       .ctl_active        (ctl_active),
       .ctl_shadow        (ctl_shadow),
+      .level_active      (level_active),
+      .level_shadow      (level_shadow),
       .table_active      (table_active),
       .table_shadow      (table_shadow),
       .fairctl           (fairctl),

@@ -12,8 +12,11 @@ module kcf_window #(
     input  logic                                     in_marker,
     output logic                                     in_win,
     output kcf_pkg::kcf_winctx_t  [             1:0] ctx,
+    output kcf_pkg::kcf_levels_t  [             1:0] level_ctx,
     input  kcf_pkg::kcf_dpctl_t                      ctl_active,
     input  kcf_pkg::kcf_dpctl_t                      ctl_shadow,
+    input  kcf_pkg::kcf_levels_t                     level_active,
+    input  kcf_pkg::kcf_levels_t                     level_shadow,
     input  kcf_pkg::kcf_carrier_t [CFG.carriers-1:0] table_shadow,
     output logic                                     shadow_empty,
     input  logic                                     commit_request,
@@ -113,7 +116,6 @@ module kcf_window #(
         next_ctx.enable     = ctl_shadow.enable;
         next_ctx.threshold  = ctl_shadow.threshold;
         next_ctx.guard      = ctl_shadow.guard;
-        next_ctx.level      = ctl_shadow.level;
         next_ctx.bank       = ~active_bank_q;
         next_ctx.bank_valid = 1'b1;
       end
@@ -121,7 +123,6 @@ module kcf_window #(
         next_ctx.enable     = ctl_shadow.enable;
         next_ctx.threshold  = ctl_shadow.threshold;
         next_ctx.guard      = ctl_shadow.guard;
-        next_ctx.level      = ctl_shadow.level;
         next_ctx.bank       = active_bank_q;
         next_ctx.bank_valid = 1'b0;
       end
@@ -129,12 +130,22 @@ module kcf_window #(
         next_ctx.enable     = ctl_active.enable;
         next_ctx.threshold  = ctl_active.threshold;
         next_ctx.guard      = ctl_active.guard;
-        next_ctx.level      = ctl_active.level;
         next_ctx.bank       = ~active_bank_q;
         next_ctx.bank_valid = 1'b1;
       end
       default: begin
       end
+    endcase
+  end
+
+  // The levels follow the same cases as the rest of the context
+  kcf_levels_t next_level;
+
+  always_comb begin
+    unique case (start_case)
+      CASE_COMMIT_PULSE, CASE_COMMIT_EMPTY: next_level = level_shadow;
+      CASE_PULSE: next_level = level_active;
+      default: next_level = level_ctx[win_q];
     endcase
   end
 
@@ -151,11 +162,13 @@ module kcf_window #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx           <= '0;
+      level_ctx     <= '0;
       active_bank_q <= 1'b0;
       commit_q      <= 1'b0;
     end else begin
       if (window_start) begin
-        ctx[~win_q] <= next_ctx;
+        ctx[~win_q]       <= next_ctx;
+        level_ctx[~win_q] <= next_level;
       end
 
       if (window_take) begin
