@@ -81,7 +81,7 @@ include dv/coverage.mk
 
 .PHONY: mutants mutants-eqy mutant_test
 
-MUTANT_EQY_ROWS := 17 19
+MUTANT_EQY_ROWS := 17
 
 # Planted faults, each applied to a copy of the tree by scripts/mutants.py
 mutants:

@@ -269,11 +269,12 @@ void Scenario::finish(bool check_double) {
                 std::to_string(dropped[i]) + " dropped");
   }
 
-  char text[96];
+  char text[128];
   std::snprintf(text, sizeof text,
-                "%llu beats bit-exact, error against double model %.1f dB",
-                static_cast<unsigned long long>(bench_.checked()),
-                bench_.double_error_db());
+                "%llu beats bit-exact, error against double model %.1f dB, %llu samples "
+                "above full scale in the double model",
+                static_cast<unsigned long long>(bench_.checked()), bench_.double_error_db(),
+                static_cast<unsigned long long>(bench_.saturated()));
   bench_.note(text);
   if (check_double && bench_.double_error_db() < kDoubleErrorLimitDb) {
     bench_.fail("error against the double model above -70 dB");
