@@ -24,7 +24,9 @@ Yosys reads the file list of the build through its slang frontend with
 replaced by their macro views in ``syn/``, and the macros enter as black boxes
 from their liberty files. The design is flattened, multipliers are Booth
 encoded, carry chains are built as Kogge-Stone prefix trees and the flops are
-mapped to the sequential library. ABC then maps the logic with a delay target
+mapped to the sequential library. A run with ``SYN_CARRY=ripple`` builds every
+carry chain as a ripple chain instead (``syn/kcf_carry_ripple.v``), which shows
+whether the design also meets timing with the slowest adders. ABC then maps the logic with a delay target
 of 1900 ps, which leaves room for the clock-to-output and setup time of a flop,
 and buffers and sizes the nets it sees. The run stops if a memory with a write
 port and more than 4,096 bits would be built from flops. Constant tables have
@@ -47,16 +49,29 @@ Targets
 
 The make targets of the flow are listed in the table below.
 
-===============  ==============================================================
-Target           Run
-===============  ==============================================================
-``synth``        The build ``SYN_BUILD`` (default large) with the top
-                 ``SYN_TOP`` (default ``kcf_top``), written to ``SYN_OUT``
-                 (default ``build/syn``)
-``synth-units``  ``kcf_detect``, ``kcf_alloc``, ``kcf_excess``, ``kcf_cpg``,
-                 ``kcf_cancel``, ``kcf_ctrl`` and ``kcf_regs`` each as the top,
-                 written to ``build/syn/units/<build>/<unit>``
-===============  ==============================================================
+=========================  ====================================================
+Target                     Run
+=========================  ====================================================
+``synth``                  The build ``SYN_BUILD`` with the top ``SYN_TOP``,
+                           written to ``SYN_OUT``
+``synth-units``            ``kcf_detect``, ``kcf_alloc``, ``kcf_excess``,
+                           ``kcf_cpg``, ``kcf_cancel``, ``kcf_ctrl`` and
+                           ``kcf_regs`` each as the top
+``synth-unit-<unit>``      One of these units, written to
+                           ``SYN_UNIT_OUT/<unit>``
+=========================  ====================================================
+
+The runs take the variables in the table below.
+
+================  =============================  ===============================
+Variable          Default                        Meaning
+================  =============================  ===============================
+``SYN_BUILD``     ``large``                      Build to synthesize
+``SYN_TOP``       ``kcf_top``                    Top module of ``synth``
+``SYN_OUT``       ``build/syn``                  Output directory of ``synth``
+``SYN_UNIT_OUT``  ``build/syn/units/<build>``    Parent directory of unit runs
+``SYN_CARRY``     ``kogge-stone``                ``kogge-stone`` or ``ripple``
+================  =============================  ===============================
 
 A unit run uses the same constraints as the block, so the ports of the unit get
 the input and output delays of the block ports. Its port paths are therefore

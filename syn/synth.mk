@@ -6,14 +6,25 @@
 STA       ?= sta
 TIME      ?= /usr/bin/time
 
-SYN_BUILD ?= large
-SYN_TOP   ?= kcf_top
-SYN_OUT   ?= $(BUILD_DIR)/syn
-SYN_UNITS := kcf_detect kcf_alloc kcf_excess kcf_cpg kcf_cancel kcf_ctrl kcf_regs
+SYN_BUILD    ?= large
+SYN_TOP      ?= kcf_top
+SYN_OUT      ?= $(BUILD_DIR)/syn
+SYN_UNIT_OUT ?= $(BUILD_DIR)/syn/units/$(SYN_BUILD)
+SYN_UNITS    := kcf_detect kcf_alloc kcf_excess kcf_cpg kcf_cancel kcf_ctrl kcf_regs
 
 # The ABC target leaves room for the clock-to-output and setup time of a flop
 SYN_ABC_DELAY       ?= 1900
 SYN_MEMORY_MAX_BITS := 4096
+
+# kogge-stone as in the layout flow, or ripple to check the slowest adders
+SYN_CARRY ?= kogge-stone
+ifeq ($(SYN_CARRY),kogge-stone)
+SYN_CARRY_MAP := +/choices/kogge-stone.v
+else ifeq ($(SYN_CARRY),ripple)
+SYN_CARRY_MAP := syn/kcf_carry_ripple.v
+else
+$(error SYN_CARRY must be kogge-stone or ripple)
+endif
 
 SYN_PDK_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_LIB_DIR      = $(BUILD_DIR)/syn/lib
@@ -68,6 +79,7 @@ define syn_run
 	SYN_MACRO_DIR=syn \
 	SYN_ABC_DELAY=$(SYN_ABC_DELAY) \
 	SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
+	SYN_CARRY_MAP=$(SYN_CARRY_MAP) \
 	$(TIME) -v -o $(2)/yosys.time \
 	  $(YOSYS) -q -l $(2)/yosys.log -c syn/synth.tcl
 	SYN_TOP=$(1) \
@@ -94,4 +106,4 @@ synth: rtl/kcf_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
 synth-units: $(SYN_UNITS:%=synth-unit-%)
 
 $(SYN_UNITS:%=synth-unit-%): synth-unit-%: rtl/kcf_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
-	$(call syn_run,$*,$(BUILD_DIR)/syn/units/$(SYN_BUILD)/$*)
+	$(call syn_run,$*,$(SYN_UNIT_OUT)/$*)

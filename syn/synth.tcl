@@ -14,6 +14,7 @@ set macro_libs $::env(SYN_MACRO_LIBS)
 set macro_dir  $::env(SYN_MACRO_DIR)
 set abc_delay  $::env(SYN_ABC_DELAY)
 set max_bits   $::env(SYN_MEMORY_MAX_BITS)
+set carry_map  $::env(SYN_CARRY_MAP)
 
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -95,8 +96,9 @@ if {$too_big} {
 # Mapping
 # -----------------------------------------------------------------------------
 
-# Carry chains become Kogge-Stone prefix trees, as in the layout flow
-synth -top $top -noabc -extra-map +/choices/kogge-stone.v -run fine:check
+# Carry chains become Kogge-Stone prefix trees, as in the layout flow, unless
+# the run asks for ripple carries
+synth -top $top -noabc -extra-map $carry_map -run fine:check
 opt -purge
 
 # Flops are named after the signal they hold, so that timing reports can be
