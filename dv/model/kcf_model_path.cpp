@@ -283,9 +283,13 @@ void ModelState::store_input(IterationPath& path, int64_t n, Sample value,
 
 void ModelState::emit_sample(IterationPath& path, int64_t n, Sample value,
                              std::complex<double> ideal) {
+  // The double model saturates between iterations as the sample path does, so
+  // that a clipped sample does not change what later iterations see
   if (path.index + 1 < config.iterations) {
     IterationPath& next = paths[path.index + 1];
-    store_input(next, n, value, ideal);
+    const std::complex<double> clipped(std::clamp(ideal.real(), -32768.0, 32767.0),
+                                       std::clamp(ideal.imag(), -32768.0, 32767.0));
+    store_input(next, n, value, clipped);
     return;
   }
   if (n < 0) return;

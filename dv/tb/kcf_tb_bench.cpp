@@ -437,10 +437,14 @@ void Bench::compare_outputs() {
              << got.q;
         fail(text.str());
       }
+      // A sample that the double model puts beyond full scale is saturated in
+      // the block, so it is counted and left out of the arithmetic error
+      bool beyond = false;
       for (double part : {want.ideal[lane].real(), want.ideal[lane].imag()}) {
-        if (part > 32767.5 || part < -32768.5) ++saturated_;
+        if (part > 32767.5 || part < -32768.5) beyond = true;
       }
-      if (check_double_) {
+      if (beyond) ++saturated_;
+      if (check_double_ && !beyond) {
         const Complex rtl(got.i, got.q);
         error_power_ += std::norm(rtl - want.ideal[lane]);
         ideal_power_ += std::norm(want.ideal[lane]);
