@@ -19,8 +19,11 @@ was written from this specification alone, without reading the RTL, and it
 predicts every output beat, every peak decision, every generator start with its
 correction and every published statistic bit for bit. A double-precision model
 takes the peak, allocation, bank and weight decisions of the fixed-point model
-and recomputes the values without rounding. It bounds the arithmetic error of
-the block.
+and recomputes the values without rounding. It saturates each iteration's
+output to full scale, as the sample path does, so that a clipped sample does
+not change what the next iteration sees. Output samples that the double model
+puts beyond full scale are counted as saturated and left out of the error sum,
+which bounds the arithmetic error of the block.
 
 The top-level testbench (``dv/tb``) is a C++ Verilator harness. It drives both
 sample streams with random gaps and backpressure, the APB port and the power
