@@ -72,7 +72,7 @@ package kcf_pkg;
 
   localparam int unsigned GUARD_MIN = 4;
   localparam int unsigned GUARD_MAX = 64;
-  localparam int unsigned NEAR_GUARD = 4;  // positions of the own guard test
+  localparam int unsigned NEAR_GUARD = 4;  // positions a peak must dominate
   localparam int unsigned START_GUARD = 4;  // positions after the last start
   localparam int unsigned GEN_RESERVE = 3;  // generators kept for primary peaks
   localparam int unsigned PULSE_ADDR_W = 8;  // 256 words per pulse memory

@@ -92,7 +92,7 @@ module kcf_regs #(
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = 16'h1000;
   localparam logic [LEVEL_W-1:0] LEVEL_MAX = 16'h8000;
 
-  // Levels 0.95 in the first iterations and 1.0 in the third
+  // Levels of 0.95 in the first two iterations and 1.0 in the third
   function automatic kcf_levels_t level_reset();
     for (int i = 0; i < ITERATIONS; i++) begin
       level_reset[i] = (i < 2) ? LEVEL_W'(16'h799A) : LEVEL_W'(16'h8000);
@@ -813,6 +813,12 @@ module kcf_regs #(
   a_proto_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     proto_req.valid && proto_req.write |-> !proto_slot_busy);
+
+  for (genvar i = 0; i < ITERATIONS; i++) begin : g_level_assert
+    a_level_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      level_shadow[i] <= LEVEL_MAX && level_active[i] <= LEVEL_MAX);
+  end
 
   a_proto_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)
