@@ -236,3 +236,128 @@ outcome of each row and then ``N passed, M failed`` for killed and surviving
 rows. It exits non-zero when an active row survives or does not build. The
 equivalent, waived and no-build rows are listed but not run. The last full run
 killed 27 of 27 active rows in 7.6 minutes of wall-clock time.
+
+*********************
+Gate-level simulation
+*********************
+
+The netlist that ``make synth`` writes is simulated with the standard-cell
+models of the PDK (the RVT files and ``empty.v`` of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and with macro models of the
+project's own in ``dv/gate``. The cell models are functional and the runs have
+zero delay, so they check the logic of synthesis and the reset, not timing.
+The targets are run by hand, outside CI. Each fails when its netlist, a cell
+model or a tool is missing.
+
+Targets
+=======
+
+The targets and their inputs are given in the table below.
+
+================  ============================================  =========
+Target            Run                                           Simulator
+================  ============================================  =========
+``gate-sim``      The top-level test ``GATE_TEST`` (default     Verilator
+                  ``smoke``) on the small netlist
+                  ``GATE_NETLIST_SMALL``
+``gate-x``        Reset from X on the small netlist             Icarus
+``gate-x-large``  Reset from X on the large netlist             Icarus
+                  ``GATE_NETLIST_LARGE``
+================  ============================================  =========
+
+The small netlist defaults to ``build/syn-small/kcf_top.v``, as written by
+``make synth SYN_BUILD=small SYN_OUT=build/syn-small``, and the large one to
+``build/syn/kcf_top.v``.
+
+``gate-sim`` builds the top-level testbench of ``dv/tb`` around the netlist in
+place of the RTL and runs one test. The testbench drives and samples only the
+top-level ports, so it runs unchanged. The bound formal properties are left
+out, because the netlist has no units to bind them to. Expected values come
+from the reference model, as in every RTL run.
+
+Macro models
+============
+
+The models of the PDK do not fit this netlist (see Kohima-CFR Synthesis and
+Timing, section Read data hold). ``fakeram7_256x32`` and
+``fakeregfile_128x64`` are therefore modelled behind the pins of their liberty
+views. The macros keep the
+ASAP7 names, so the netlist binds to them unchanged. The models give a known
+value only where the macro data sheet gives one. Their behaviour at a rising
+clock edge is given in the table below.
+
+=====================================  ====================  =================
+Cycle                                  Stored word           Read data
+=====================================  ====================  =================
+Read                                   Unchanged             Word at the
+                                                             address
+No read                                Unchanged             X
+Write                                  Write data, under     X (one-port)
+                                       the mask in the
+                                       register file
+Read and write of one word on one      Write data            X
+edge (register file)
+Possible write, enable unknown         X at the address      X (one-port)
+Possible write, address unknown        Every word X          X (one-port)
+=====================================  ====================  =================
+
+A word that has never been written reads X. In Verilator an X becomes a random
+value, seeded from the test seed like every other initial state. The register
+file reports the first read and write of one word on one edge.
+
+Reset from X
+============
+
+The Icarus testbench ``dv/gate/kcf_gate_x_tb.sv`` starts the netlist with every
+flop and macro word at X. All inputs are held idle and ``m_axis_tready`` is
+high. Reset is asserted for 8 cycles and released, and the testbench then runs
+200 cycles. The outputs are sampled at every falling clock edge against the
+rules below. The test passes when no sample breaks a rule.
+
+* While reset is asserted and until two rising edges after its release,
+  ``s_axis_tready``, ``m_axis_tvalid``, ``s_pwr_tready`` and ``pready`` are 0.
+* From the first cycle after that, ``s_axis_tready``, ``m_axis_tvalid``,
+  ``s_pwr_tready``, ``pready`` and ``pslverr`` are all 0 or 1, never X or Z.
+* In the same cycles ``s_axis_tready`` and ``s_pwr_tready`` are 1 and
+  ``m_axis_tvalid`` is 0, because no beat has been sent.
+
+Results
+=======
+
+The runs below used the small netlist written by ``make synth SYN_BUILD=small``
+from RTL commit ``05555286672d5e386481449538ac9e13540a4589``. It has 444,036
+cells, among them 52 ``fakeram7_256x32`` and 2 ``fakeregfile_128x64`` macros,
+and no other macro type. The tools were Icarus Verilog 13.0 and Verilator
+5.052. The results are given in the table below.
+
+==================  ==================================  ==========================
+Run                 Result                              Wall time, peak memory
+==================  ==================================  ==========================
+``gate-x``          Pass. Every control output known,   4 min 28 s (1 min 33 s to
+                    and the ports open, in all 200      compile), 5.4 GB
+                    cycles after the release
+``gate-sim``        Not run. The Verilator build of     Stopped after 32 min in
+                    the netlist did not finish          module inlining, 4.8 GB
+``gate-x-large``    Not run. The large netlist has      Estimated 12 GB
+                    about 2.3 times the cells of the
+                    small one, too many for the memory
+                    free on the build machine
+==================  ==================================  ==========================
+
+As a check of the testbench itself, a stand-in top level with one output left
+at X failed ``gate-x`` in every cycle after the release.
+
+The Verilator build of the small netlist was stopped after 32 minutes, still in
+the module inlining pass. That pass counts the instances of a cell type once
+for every instance, so its run time grows with the square of the instance
+count. Keeping the cells as separate modules skips the count, but the C++ of
+such a build of a 11,282-cell unit netlist had not compiled after 15 minutes
+on one core, against 69 s on two cores with the cells inlined. ``gate-sim``
+therefore still needs one uninterrupted build of the small netlist, which is
+expected to take well over an hour.
+
+What was not run
+================
+
+No test other than the reset check ran on a netlist. There was no simulation
+with back-annotated delays, and the large netlist was not simulated.

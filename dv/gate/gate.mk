@@ -20,11 +20,12 @@ GATE_MACROS  := $(GATE_DIR)/fakeram7_256x32.v $(GATE_DIR)/fakeregfile_128x64.v
 
 GATE_SIM_BIN := $(GATE_BUILD_DIR)/sim-small/kcf_tb
 
-# The generated code of a netlist is large, so it is split into many files and
-# compiled at -O1 to keep the build time and memory of the compiler down.
+# The generated code of a netlist is large, so it is compiled at -O1 to keep
+# the build time and memory of the compiler down. The cells are inlined as
+# usual, because code with one function per cell instance compiles far slower.
 GATE_VERILATOR := verilator --cc --exe --build -j 2 -Wno-fatal -Wno-lint -Wno-style \
                   -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique \
-                  --top-module kcf_top --output-split 20000 --output-split-cfuncs 2000 \
+                  --top-module kcf_top \
                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
                   -CFLAGS "-std=c++17 -I$(GATE_ROOT)/dv/tb -I$(GATE_ROOT)/dv/model" \
                   -CFLAGS '-DKCF_TB_CASES_DIR=\"$(GATE_ROOT)/dv/tests/cases\"' \
