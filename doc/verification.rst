@@ -321,6 +321,10 @@ rules below. The test passes when no sample breaks a rule.
 * In the same cycles ``s_axis_tready`` and ``s_pwr_tready`` are 1 and
   ``m_axis_tvalid`` is 0, because no beat has been sent.
 
+The check needs Icarus Verilog 13 or later, and the target stops with an error
+on an older version. Icarus 12 never clocks the flop models of the PDK, so it
+reports every control output as X even while reset is asserted.
+
 Results
 =======
 
@@ -330,19 +334,19 @@ cells, among them 52 ``fakeram7_256x32`` and 2 ``fakeregfile_128x64`` macros,
 and no other macro type. The tools were Icarus Verilog 13.0 and Verilator
 5.052. The results are given in the table below.
 
-==================  ==================================  ==========================
-Run                 Result                              Wall time, peak memory
-==================  ==================================  ==========================
-``gate-x``          Pass. Every control output known,   4 min 28 s (1 min 33 s to
-                    and the ports open, in all 200      compile), 5.4 GB
-                    cycles after the release
-``gate-sim``        Not run. The Verilator build of     Stopped after 32 min in
-                    the netlist did not finish          module inlining, 4.8 GB
-``gate-x-large``    Not run. The large netlist has      Estimated 12 GB
-                    about 2.3 times the cells of the
-                    small one, too many for the memory
-                    free on the build machine
-==================  ==================================  ==========================
+=================  ===================================  ===========================
+Run                Result                               Wall time, peak memory
+=================  ===================================  ===========================
+``gate-x``         Pass. Every control output known,    3 min 50 s, of which 83 s
+                   and the ports open, in all 200       to compile. 5.4 GB to
+                   cycles after the release             compile, 2.1 GB to run
+``gate-sim``       Not run. The Verilator build of      Stopped after 32 min in
+                   the netlist did not finish           module inlining, 4.8 GB
+``gate-x-large``   Not run. The large netlist has       About 12 GB to compile,
+                   about 2.3 times the cells of the     by the small run
+                   small one, too many for the memory
+                   free on the build machine
+=================  ===================================  ===========================
 
 As a check of the testbench itself, a stand-in top level with one output left
 at X failed ``gate-x`` in every cycle after the release.

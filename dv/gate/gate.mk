@@ -88,9 +88,13 @@ gate-x-large: GATE_NETLIST = $(GATE_NETLIST_LARGE)
 gate-x-small: $(GATE_NETLIST_SMALL)
 gate-x-large: $(GATE_NETLIST_LARGE)
 
+# Icarus 12 never clocks the ASAP7 flop models, so every output stays X there
 gate-x-small gate-x-large: gate-x-%: gate-inputs
 	$(call need_tool,$(IVERILOG))
 	$(call need_tool,$(VVP))
+	@version="$$($(IVERILOG) -V 2>&1 || true)"; \
+	  [[ "$$version" =~ version\ (1[3-9]|[2-9][0-9])\. ]] || \
+	  { echo "error: $(IVERILOG) is older than Icarus Verilog 13" >&2; exit 1; }
 	@mkdir -p $(GATE_BUILD_DIR)/x-$*
 	@echo "gate-x: $(GATE_NETLIST)"
 	@start=$$(date +%s); \
