@@ -243,8 +243,8 @@ Gate-level simulation
 
 The netlist that ``make synth`` writes is simulated with the standard-cell
 models of the PDK (the RVT files and ``empty.v`` of
-``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and with macro models of the
-project's own in ``dv/gate``. The cell models are functional and the runs have
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and with macro models written
+for the block in ``dv/gate``. The cell models are functional and the runs have
 zero delay, so they check the logic of synthesis and the reset, not timing.
 The targets are run by hand, outside CI. Each fails when its netlist, a cell
 model or a tool is missing.
