@@ -83,9 +83,11 @@ include dv/coverage.mk
 
 MUTANT_EQY_ROWS := 17 19
 
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 4 ? n / 2 : 2 )))
+
 # Planted faults, each applied to a copy of the tree by scripts/mutants.py
 mutants:
-	python3 scripts/mutants.py run --jobs 3
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 # Rows proved equivalent to the RTL, in both builds
 mutants-eqy: $(MUTANT_EQY_ROWS:%=mutants-eqy-%)
@@ -95,9 +97,15 @@ mutants-eqy-%: dv/mutants/eqy/m%.eqy dv/mutants/mutants.tsv
 	@mkdir -p $(BUILD_DIR)/mutants/eqy/m$*
 	python3 scripts/mutants.py copy --ids $* --out $(BUILD_DIR)/mutants/eqy/m$*
 	sed 's/^read_slang /read_slang -DKCF_BUILD_SMALL /' $< > $(BUILD_DIR)/mutants/eqy/m$*-small.eqy
-	eqy -f -j 2 -d $(BUILD_DIR)/mutants/eqy/m$*-large $< > $(BUILD_DIR)/mutants/eqy/m$*-large.log
+	status=0; \
+	eqy -f -j 2 -d $(BUILD_DIR)/mutants/eqy/m$*-large $< > $(BUILD_DIR)/mutants/eqy/m$*-large.log & \
+	large=$$!; \
 	eqy -f -j 2 -d $(BUILD_DIR)/mutants/eqy/m$*-small $(BUILD_DIR)/mutants/eqy/m$*-small.eqy \
-	  > $(BUILD_DIR)/mutants/eqy/m$*-small.log
+	  > $(BUILD_DIR)/mutants/eqy/m$*-small.log & \
+	small=$$!; \
+	wait $$large || { status=1; tail -n 20 $(BUILD_DIR)/mutants/eqy/m$*-large.log; }; \
+	wait $$small || { status=1; tail -n 20 $(BUILD_DIR)/mutants/eqy/m$*-small.log; }; \
+	exit $$status
 	@echo "row $*: equivalent to the RTL in both builds"
 
 # The test that a mutant row names, run inside the mutant's copy

@@ -30,7 +30,7 @@ COVER_BUILD  := $(COVER_ROOT)/build/cov-bin
 COVER_DATA   := $(COVER_ROOT)/build/cov-data
 COVER_REPORT := $(COVER_ROOT)/build/cov-report
 COVER_UNITS  ?= $(or $(UNIT_DIRS),dv/unit/detect dv/unit/excess dv/unit/synth)
-COVER_JOBS   ?= 2
+COVER_JOBS   ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 2 )))
 
 SHELL := /bin/bash
 
@@ -39,7 +39,7 @@ cover_passed = $(foreach build,large small,$(addprefix $(COVER_DATA)/top/kcf_top
   $(addsuffix .dat,$(shell sed -n 's/^PASS \([A-Za-z0-9_]*\) ($(build))$$/\1/p' \
   $(COVER_DATA)/top/$(build).log))))
 
-cover_runs = $(call cover_passed) $(wildcard $(COVER_DATA)/unit/*.dat)
+cover_runs = $(call cover_passed) $(wildcard $(COVER_DATA)/unit/*/*.dat)
 
 .PHONY: coverage coverage-top coverage-unit coverage-report coverage-clean
 
@@ -66,31 +66,40 @@ coverage-top:
 # -----------------------------------------------------------------------------
 
 # Each unit makefile builds under ROOT or BUILD and reads the sources from
-# RTL, so those are pointed at the coverage build and the real tree. A unit
-# must leave at least one data file, or its top carries no dump hook.
+# RTL, so those are pointed at the coverage build and the real tree. The
+# units build and run side by side, each writing into its own data folder.
+# A unit must leave at least one data file, or its top carries no dump hook.
 coverage-unit:
 	@rm -rf $(COVER_DATA)/unit
 	@mkdir -p $(COVER_DATA)/unit
-	@set -e; \
+	@pids=""; \
 	for unit in $(COVER_UNITS); do \
 	  name=$$(basename $$unit); \
-	  before=$$(ls $(COVER_DATA)/unit | wc -l); \
-	  mkdir -p $(COVER_BUILD)/$$name/build; \
-	  if KCF_COVER_DIR=$(COVER_DATA)/unit $(MAKE) --no-print-directory \
-	      -C $(COVER_ROOT)/$$unit -f Makefile -f $(COVER_MK) COVER_STAGE=unit \
-	      ROOT=$(COVER_BUILD)/$$name RTL=$(COVER_ROOT)/rtl BUILD=$(COVER_BUILD)/$$name \
-	      TESTS= ARGS= test_large test_small > $(COVER_BUILD)/$$name.log 2>&1; then \
+	  mkdir -p $(COVER_BUILD)/$$name/build $(COVER_DATA)/unit/$$name; \
+	  KCF_COVER_DIR=$(COVER_DATA)/unit/$$name $(MAKE) --no-print-directory \
+	    -C $(COVER_ROOT)/$$unit -f Makefile -f $(COVER_MK) COVER_STAGE=unit \
+	    ROOT=$(COVER_BUILD)/$$name RTL=$(COVER_ROOT)/rtl BUILD=$(COVER_BUILD)/$$name \
+	    TESTS= ARGS= test_large test_small > $(COVER_BUILD)/$$name.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	failed=0; \
+	set -- $$pids; \
+	for unit in $(COVER_UNITS); do \
+	  name=$$(basename $$unit); \
+	  if wait $$1; then \
 	    echo "PASS $$unit"; \
 	  else \
 	    tail -n 30 $(COVER_BUILD)/$$name.log; \
 	    echo "FAIL $$unit, log $(COVER_BUILD)/$$name.log"; \
-	    exit 1; \
+	    failed=1; \
 	  fi; \
-	  if [[ $$(ls $(COVER_DATA)/unit | wc -l) -eq $$before ]]; then \
+	  if [[ -z "$$(ls $(COVER_DATA)/unit/$$name)" ]]; then \
 	    echo "$$unit wrote no coverage data"; \
-	    exit 1; \
+	    failed=1; \
 	  fi; \
-	done
+	  shift; \
+	done; \
+	[[ $$failed -eq 0 ]]
 
 # -----------------------------------------------------------------------------
 # Merge, annotation and figures
@@ -101,7 +110,7 @@ coverage-unit:
 coverage-report:
 	@rm -rf $(COVER_REPORT)
 	@mkdir -p $(COVER_REPORT)
-	@sed -i 's|\x01f\x02$(COVER_ROOT)/|\x01f\x02|' $(COVER_DATA)/*/*.dat
+	@sed -i 's|\x01f\x02$(COVER_ROOT)/|\x01f\x02|' $(COVER_DATA)/top/*.dat $(COVER_DATA)/unit/*/*.dat
 	@verilator_coverage --write $(COVER_REPORT)/merged.dat $(cover_runs)
 	@cd $(COVER_ROOT) && verilator_coverage --annotate $(COVER_REPORT)/annotated \
 	  --annotate-min 1 $(COVER_REPORT)/merged.dat > /dev/null
@@ -111,11 +120,21 @@ coverage-report:
 	  --waivers $(COVER_ROOT)/dv/coverage_waivers.txt \
 	  --runs $(cover_runs) -- $(COVER_REPORT)/merged.dat | tee $(COVER_REPORT)/summary.txt
 
-# The steps run one after the other, each in its own make
+# The top-level and unit runs go side by side, each in its own make and log,
+# and the merge follows once both have passed
 coverage:
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f $(COVER_MK) coverage-top && \
-	$(MAKE) --no-print-directory -f $(COVER_MK) COVER_UNITS="$(COVER_UNITS)" coverage-unit && \
+	mkdir -p $(COVER_BUILD); \
+	$(MAKE) --no-print-directory -f $(COVER_MK) coverage-top > $(COVER_BUILD)/top.log 2>&1 & \
+	top=$$!; \
+	$(MAKE) --no-print-directory -f $(COVER_MK) COVER_UNITS="$(COVER_UNITS)" coverage-unit \
+	  > $(COVER_BUILD)/unit.log 2>&1 & \
+	unit=$$!; \
+	top_status=0; unit_status=0; \
+	wait $$top || top_status=$$?; \
+	wait $$unit || unit_status=$$?; \
+	cat $(COVER_BUILD)/top.log $(COVER_BUILD)/unit.log; \
+	[[ $$top_status -eq 0 && $$unit_status -eq 0 ]] && \
 	$(MAKE) --no-print-directory -f $(COVER_MK) coverage-report && \
 	echo "coverage took $$(( $$(date +%s) - start )) s"
 

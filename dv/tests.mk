@@ -3,18 +3,22 @@
 # Top-level Verilator testbench builds and test runs
 # =============================================================================
 
-TB_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-TB_BUILD_DIR ?= $(TB_ROOT)/build
-TB_JOBS      ?= 2
-TESTS        ?=
+TB_ROOT       := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+TB_BUILD_DIR  ?= $(TB_ROOT)/build
+TB_CORES      := $(shell nproc)
+TB_JOBS       ?= $(TB_CORES)
+TB_BUILD_JOBS ?= $(TB_CORES)
+TB_CASES_DIR  ?= $(TB_ROOT)/dv/tests/cases
+TESTS         ?=
 
 TB_SOURCES   := $(wildcard $(TB_ROOT)/dv/tb/*.cpp)
 
-# The formal properties also run in simulation, bound into the units
-TB_BINDS     := $(TB_ROOT)/dv/formal/kcf_alloc_props_fv.sv \
-                $(TB_ROOT)/dv/formal/kcf_alloc_bind.sv \
-                $(TB_ROOT)/dv/formal/kcf_cpg_gen_props_fv.sv \
-                $(TB_ROOT)/dv/formal/kcf_cpg_bind.sv
+# The formal properties also run in simulation, bound into the units. Their
+# paths are relative, because Verilator writes them into the generated code.
+TB_BINDS     := dv/formal/kcf_alloc_props_fv.sv \
+                dv/formal/kcf_alloc_bind.sv \
+                dv/formal/kcf_cpg_gen_props_fv.sv \
+                dv/formal/kcf_cpg_bind.sv
 include $(TB_ROOT)/dv/model/model.mk
 
 TB_MODEL     := $(KCF_MODEL_SOURCES)
@@ -25,12 +29,16 @@ TB_DEPENDS   := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.f \
 TB_LARGE_BIN := $(TB_BUILD_DIR)/tb-large/kcf_tb
 TB_SMALL_BIN := $(TB_BUILD_DIR)/tb-small/kcf_tb
 
-# Generated code is built with -O2, because Verilator's default is -Os
-TB_VERILATOR := verilator --cc --exe --build -j 2 --assert -Wno-fatal -O2 \
+# Generated code is built with -O2, because Verilator's default is -Os. The
+# __Slow files, which run once at start-up, get -O1 to shorten the build.
+# Files are split small and never grouped, so the compiler runs in parallel
+# and a mutant copy recompiles only the files that its change reaches.
+TB_VERILATOR := verilator --cc --exe --build -j $(TB_BUILD_JOBS) --assert -Wno-fatal -O2 \
                 --x-assign unique --x-initial unique --top-module kcf_top \
-                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
+                --output-split 4000 --output-split-cfuncs 4000 --output-groups 0 \
+                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
                 -CFLAGS "-std=c++17 -I$(TB_ROOT)/dv/tb -I$(TB_ROOT)/dv/model" \
-                -CFLAGS '-DKCF_TB_CASES_DIR=\"$(TB_ROOT)/dv/tests/cases\"'
+                -CFLAGS '-DKCF_TB_CASES_DIR=\"$(TB_CASES_DIR)\"'
 
 # -----------------------------------------------------------------------------
 # Builds

@@ -58,6 +58,14 @@ UNIT_TEST = {
     "kcf_axis_slice": "top_random",
 }
 
+# Order in which the rows of a run are started
+START_ORDER = {
+    "unit_fair": 0,
+    "unit_synth": 1,
+    "unit_detect": 2,
+    "unit_excess": 3,
+}
+
 # Fixed operator list, tried in this order from a per-line start point
 OPERATORS = [
     ("==", "!="),
@@ -227,8 +235,12 @@ def run_one(row):
     if not apply(row, work):
         shutil.rmtree(work, ignore_errors=True)
         return "line-gone"
+    # The copy reads the test cases of the tree, which no row changes, so its
+    # compile commands match the tree's and ccache can reuse their objects
+    cases = os.path.join(ROOT, "dv", "tests", "cases")
     proc = subprocess.run(["make", "-C", work, "mutant_test",
-                           "MUTANT_TEST=" + row["test"]],
+                           "MUTANT_TEST=" + row["test"],
+                           "TB_CASES_DIR=" + cases],
                           capture_output=True, text=True)
     output = proc.stdout + proc.stderr
     with open(work + ".log", "w") as handle:
@@ -248,8 +260,12 @@ def run(ids, jobs):
         rows = [row for row in table if row["status"] == "active"]
     os.makedirs(os.path.dirname(RESULTS), exist_ok=True)
     results = {}
+    # Unit rows start first, slowest unit first: their builds share little
+    # with the tree's, while a top-level row mostly reuses the tree's objects
+    start = sorted(rows, key=lambda row: START_ORDER.get(row["test"],
+                                                         len(START_ORDER)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_one, row): row for row in rows}
+        futures = {pool.submit(run_one, row): row for row in start}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             results[row["id"]] = future.result()
@@ -300,7 +316,7 @@ def main():
     parser.add_argument("--add", type=int, default=0)
     parser.add_argument("--kind", choices=["control", "data"], default="data")
     parser.add_argument("--ids", default="")
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=max(2, os.cpu_count() // 2))
     parser.add_argument("--out", default="")
     args = parser.parse_args()
     if args.command == "draw" and args.add:

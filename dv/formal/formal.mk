@@ -8,7 +8,7 @@ SHELL := /bin/bash
 FV_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 FV_DIR       := $(FV_ROOT)/dv/formal
 FV_BUILD_DIR ?= $(FV_ROOT)/build/formal
-FV_JOBS      ?= 2
+FV_JOBS      ?= $(shell n=$$(nproc); echo $$(( n > 4 ? n / 2 : 2 )))
 
 # One run per proof file and task, named file.task
 FV_RUNS := kcf_alloc.large kcf_alloc.small kcf_alloc.cover \

@@ -20,8 +20,12 @@ is_known() {
   grep -Eq "^(${test}|${test}@${build})[[:space:]]" "$known_file"
 }
 
-# Launch every test, at most $jobs at once
-declare -a names logs builds pids
+# Slowest tests first, so that none of them starts last and holds up the run
+slowest=(fairness fair_swap papr_full papr fair_backpressure fair_drift
+  fair_corners latency_all edge_cycles stats_windows)
+
+# Every test of every build
+declare -a names logs builds binaries pids
 while [[ $# -ge 2 ]]; do
   build="$1"
   binary="$2"
@@ -34,16 +38,31 @@ while [[ $# -ge 2 ]]; do
   logdir="$(dirname "$binary")/logs"
   mkdir -p "$logdir"
   for test in $list; do
-    while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
-      wait -n
-    done
-    log="$logdir/$test.log"
-    "$binary" "+test=$test" >"$log" 2>&1 &
     names+=("$test")
     builds+=("$build")
-    logs+=("$log")
-    pids+=("$!")
+    binaries+=("$binary")
+    logs+=("$logdir/$test.log")
   done
+done
+
+# Launch order
+order=()
+for slow in "${slowest[@]}"; do
+  for index in "${!names[@]}"; do
+    [[ ${names[$index]} == "$slow" ]] && order+=("$index")
+  done
+done
+for index in "${!names[@]}"; do
+  [[ " ${slowest[*]} " == *" ${names[$index]} "* ]] || order+=("$index")
+done
+
+# At most $jobs at once
+for index in "${order[@]}"; do
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n
+  done
+  "${binaries[$index]}" "+test=${names[$index]}" > "${logs[$index]}" 2>&1 &
+  pids[$index]=$!
 done
 
 # Verdicts in list order
