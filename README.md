@@ -82,14 +82,15 @@ make lint elab test
 
 `.ci/run` runs the same checks together with `make formal`, `make coverage`,
 `make mutants` and `make mutants-eqy`, all side by side. The proofs and
-equivalence runs start at once at normal priority. The unit tests run beside
-the testbench builds, and the top-level tests follow the builds. The mutant
-copies start once the testbenches are built, so that ccache serves them every
-object that their change does not reach. Job counts follow `nproc`. The
-script installs GNU make, g++, Python 3, ccache and the other Debian packages
-that it calls with apt-get when they are missing. Verilator 5, slang, Yosys
-with read_slang, SymbiYosys, eqy and Yices come with the machine image, and a
-missing one fails the run. Python with SciPy is needed only to regenerate the
+equivalence runs start at once, the proofs at normal priority because their
+runs have time-outs. The unit tests run beside the testbench builds, and the
+top-level tests follow the builds. The mutant copies start once the
+testbenches are built, so that ccache serves them every object that their
+change does not reach. Job counts follow `nproc`. The script installs GNU
+make, g++, Python 3, ccache and the other Debian packages that it calls with
+apt-get when they are missing. Verilator 5, slang, Yosys with read_slang,
+SymbiYosys, eqy and Yices come with the machine image, and a missing one
+fails the run. Python with SciPy is needed only to regenerate the
 committed prototype files (`dv/tests/cases/gen_prototypes.py`). `make synth`
 runs the ASAP7 synthesis outside CI and needs OpenSTA and the OpenROAD flow's
 ASAP7 platform in `$FLOW_HOME`.
