@@ -128,7 +128,7 @@ Delay lines       kcf_delay    128 x 64         fakeregfile_128x64  6      2
 The large build thus has 104 one-port macros and 6 register files, and the
 small build 52 and 2. Eight 256 x 32 macros hold the prototype memory of the
 large build in 2,752 um2, against 3,354 um2 for one 2048 x 39 macro. The only
-arrays left in flops are the two 152-bit accumulators of the pulse synthesis
+arrays left in flops are the two 156-bit accumulators of the pulse synthesis
 datapath.
 
 Read data hold
@@ -193,50 +193,54 @@ Results
 *******
 
 The numbers in this section were measured with the flow as described, on the
-RTL of the large build at the time of the run. Every new run writes its own
-numbers to ``build/syn/report.txt``.
+RTL at the time of each run. Every new run writes its own numbers to
+``report.txt`` in its output directory.
 
 Block
 =====
 
-The results of ``make synth`` are given in the table below.
+The results of ``make synth SYN_BUILD=small SYN_OUT=build/syn-small`` are given
+in the table below. The run was made on the RTL with one pulse write register
+per generator and the split counters, which differs from the current RTL only
+in the port types of its units. It shared a heavily loaded machine, so its wall
+time is longer than on an idle one.
 
 ====================================  ==========================================
 Quantity                              Value
 ====================================  ==========================================
-Synthesis wall time                   1 h 08 min
-Synthesis peak memory                 4.68 GB
-OpenSTA run time                      2 min
-Cells                                 1,043,380
-Area                                  177,275 um2
-Macro area                            37,426 um2 (104 + 6 macros)
-Flop area                             35,912 um2
-Worst setup slack                     -1170.7 ps
-Total negative slack                  -3,596,272 ps
-Failing endpoints                     3,072
-Worst setup slack of other endpoints  428.5 ps
-Worst hold slack, ideal clock         66.0 ps
+Synthesis wall time                   1 h 51 min
+Synthesis peak memory                 2.06 GB
+Cells                                 445,064
+Area                                  79,384 um2
+Macro area                            18,438 um2 (52 + 2 macros)
+Flop area                             18,048 um2
+Worst setup slack                     477.6 ps
+Total negative slack                  0 ps
+Failing endpoints                     0
+Worst hold slack, ideal clock         58.5 ps
 ====================================  ==========================================
 
-Almost all of the synthesis time is spent in ABC. The run takes longer than
-the 40 minutes planned for it, so the units are also synthesized one by one
-with the same constraints.
+The worst stage is the squaring stage of the logarithm in ``kcf_fair``, and
+the pulse memory writes are not among the ten worst stages. Almost all of the
+synthesis time is spent in ABC.
 
-Every failing endpoint is a write data pin of a pulse memory. The pulse write
-register of ``kcf_cpg`` exists once per iteration, but the three copies hold
-the same value, so synthesis merges them into one flop. That flop drives the
-data pin of all 96 pulse memories through one inverter, a load of 480 fF, and
-ABC does not buffer a net that ends on macro pins. The path has no logic, so
-the buffer tree that placement inserts closes it and the RTL needs no change.
-The worst path with logic runs from the active carrier table to the bank
-energy register of ``kcf_fair`` through 35 cells.
+The large build has not been synthesized to the end with the current RTL.
+Before each generator had its own write register, ``make synth`` gave
+1,043,380 cells, 177,275 um2 and a worst setup slack of -1170.7 ps. Every one
+of the 3,072 failing endpoints was a write data pin of a pulse memory, because
+synthesis merged the three per-iteration write registers into one flop that
+drove all 96 pulse memories. Every path with logic met timing, with at least
+428.5 ps of slack.
 
 Units
 =====
 
-The results of ``make synth-units`` are given in the table below. The worst
-path of ``kcf_ctrl`` starts at an input port, so it carries the block input
-delay. Inside the block the same path has 428.5 ps of slack.
+The results of ``make synth-units`` are given in the table below. The rows of
+``kcf_cpg``, ``kcf_ctrl`` and ``kcf_regs`` were measured on the RTL with one
+pulse write register per generator and the split counters. The other rows come
+from the run before these changes, which altered only the port types of those
+units. The wall times of the new rows were measured on a shared, heavily
+loaded machine and are not comparable with the others.
 
 =============  =========  ===========  ======  ==============  ==========
 Unit           Cells      Area (um2)   Macros  Worst slack     Wall time
@@ -244,15 +248,37 @@ Unit           Cells      Area (um2)   Macros  Worst slack     Wall time
 kcf_detect     122,899    17,185       0       333.7 ps        5 min 26 s
 kcf_alloc      4,084      625          0       762.3 ps        3 s
 kcf_excess     64,998     8,683        0       583.2 ps        6 min 24 s
-kcf_cpg        121,205    26,698       32      512.4 ps        7 min 20 s
+kcf_cpg        121,206    26,777       32      492.4 ps        46 min 45 s
 kcf_cancel     4,157      1,183        2       775.2 ps        4 s
-kcf_ctrl       68,258     11,558       8       101.6 ps        1 min 48 s
-kcf_regs       17,608     2,475        0       197.3 ps        11 s
+kcf_ctrl       68,293     11,553       8       78.6 ps         8 min 56 s
+kcf_regs       18,722     2,583        0       601.1 ps        1 min 9 s
 =============  =========  ===========  ======  ==============  ==========
 
 Every iteration holds one ``kcf_detect``, ``kcf_alloc``, ``kcf_excess``,
 ``kcf_cpg`` and ``kcf_cancel``, so these units appear three times in the large
-build.
+build. The worst paths of ``kcf_ctrl`` and ``kcf_regs`` start at input ports,
+so they carry the block input delay of 500 ps. In ``kcf_cpg`` every generator
+keeps its own 43 write flops, and no write path is among the ten worst
+stages.
+
+Ripple carries
+==============
+
+The results of ``make synth-unit-kcf_regs synth-unit-kcf_ctrl SYN_CARRY=ripple
+SYN_UNIT_OUT=build/syn/units-ripple/large`` are given in the table below.
+
+=============  =========  ===========  ==============  ==================
+Unit           Cells      Area (um2)   Worst slack     Failing endpoints
+=============  =========  ===========  ==============  ==================
+kcf_ctrl       66,109     11,333       -172.6 ps       96
+kcf_regs       17,589     2,484        558.0 ps        0
+=============  =========  ===========  ==============  ==================
+
+Every failing endpoint of ``kcf_ctrl`` is a bit of the 48-bit accumulator
+``sum_q`` of ``kcf_fair``, whose carry chain of 43 cells arrives at 2173 ps.
+The next stage has 32.9 ps of slack and starts at an input port. The split
+counters and accumulators of ``kcf_stats`` and ``kcf_synth_dp`` meet timing
+with ripple carries.
 
 ****************
 What Was Not Run
@@ -262,5 +288,7 @@ No placement, clock tree synthesis, routing or parasitic extraction was run,
 so every wire has zero load and the clock is ideal. Hold was checked with the
 ideal clock only, and the fast corner was not analyzed. The reset exceptions
 hold only for this analysis before placement. The netlist was not simulated.
-The small build was synthesized only as ``kcf_cancel`` and ``kcf_ctrl``, to
-check its memory mapping.
+The units of the small build were not synthesized one by one, and the units
+``kcf_detect``, ``kcf_alloc``, ``kcf_excess`` and ``kcf_cancel`` were not
+synthesized again after the changes to the pulse writes and the counters.
+Only ``kcf_ctrl`` and ``kcf_regs`` were synthesized with ripple carries.
