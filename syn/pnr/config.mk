@@ -1,0 +1,75 @@
+# =============================================================================
+# config.mk
+# OpenROAD flow settings for one unit run
+# =============================================================================
+
+PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+
+# PNR_RUN names a file of run settings beside this one. It sets PNR_TOP and
+# PNR_BUILD where they differ from the run name and the large build.
+PNR_RUN   ?= kcf_alloc
+PNR_TOP   ?= $(PNR_RUN)
+PNR_BUILD ?= large
+
+include $(PNR_HOME)/syn/pnr/$(PNR_RUN).mk
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_RUN)
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+
+# The RAM wrappers are swapped for their macro views, as in the synthesis flow
+PNR_FILE_LIST := $(PNR_HOME)/rtl/kcf_$(PNR_BUILD).f
+PNR_SOURCES   := $(shell sed -e '/^+/d' -e '/^\/\//d' -e '/^\s*$$/d' $(PNR_FILE_LIST))
+
+export VERILOG_FILES   = $(addprefix $(PNR_HOME)/,$(patsubst rtl/kcf_ram_%,syn/kcf_ram_%,$(PNR_SOURCES)))
+export VERILOG_DEFINES = $(if $(filter small,$(PNR_BUILD)),-D KCF_BUILD_SMALL)
+export SDC_FILE        = $(PNR_HOME)/syn/pnr/kcf.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# Carry chains are left to the generic mapping, so no adder cells are used
+export ADDER_MAP_FILE :=
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+PNR_MACROS := fakeram7_256x32 fakeregfile_128x64
+
+export ADDITIONAL_LEFS  = $(PNR_MACROS:%=$(FLOW_HOME)/platforms/asap7/lef/%.lef)
+export ADDITIONAL_LIBS  = $(PNR_MACROS:%=$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib)
+export MACRO_PLACE_HALO = 2 2
+
+# The fake macros have an abstract view only
+export GDS_ALLOW_EMPTY = fake.*
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55

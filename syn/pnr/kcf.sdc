@@ -1,0 +1,31 @@
+# =============================================================================
+# kcf.sdc
+# Layout constraints of every unit run, in ps and fF
+# =============================================================================
+
+set clk_period 2034
+
+set input_max  500
+set input_min  50
+set output_max 500
+set output_min -20
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $input_max  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
