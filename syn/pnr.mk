@@ -9,7 +9,7 @@ PNR_OUT   ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 PNR_FLOW  ?= $(MAKE) --no-print-directory -C $(FLOW_HOME)
 
-.PHONY: pnr pnr-report $(PNR_RUNS:%=pnr-unit-%)
+.PHONY: pnr pnr-report $(PNR_RUNS:%=pnr-unit-%) $(PNR_RUNS:%=pnr-corners-%)
 
 pnr: $(PNR_RUNS:%=pnr-unit-%)
 	$(MAKE) --no-print-directory pnr-report
@@ -21,14 +21,29 @@ pnr-report:
 # Unit runs
 # -----------------------------------------------------------------------------
 
-# The commit is written before the run, so that the table can name it
+# A run file may set its own top and build
+pnr_setting = $(or $(shell sed -n 's/^PNR_$(2) *[:?]*= *//p' syn/pnr/$(1).mk),$(3))
+
+# The commit, top and build are written before the run, so that the table can
+# name them. A plus sign marks sources that differ from the commit.
 $(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf.sdc
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	$(call need_tool,openroad)
 	$(call need_tool,$(YOSYS))
 	@mkdir -p $(PNR_OUT)/$*
-	@{ git rev-parse --short=12 HEAD; git status --porcelain -- rtl syn | wc -l; } \
-	  | paste -sd ' ' > $(PNR_OUT)/$*/commit.txt
+	@commit=$$(git rev-parse --short=7 HEAD); \
+	git diff --quiet HEAD -- rtl syn/kcf_ram_1p.sv syn/kcf_ram_1r1w.sv || commit=$$commit+; \
+	echo "$$commit $(call pnr_setting,$*,TOP,$*) $(call pnr_setting,$*,BUILD,large)" \
+	  > $(PNR_OUT)/$*/run.txt
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* NUM_CORES=$(PNR_CORES) \
 	  finish 2>&1 | tee $(PNR_OUT)/$*/flow.log
+	$(MAKE) --no-print-directory pnr-corners-$*
+
+# Slack of each corner from the routed design and its extracted parasitics
+$(PNR_RUNS:%=pnr-corners-%): pnr-corners-%:
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* \
+	  RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=6_corners \
+	  run 2>&1 | tee $(PNR_OUT)/$*/corners.log
+	@! grep -E "^(\[ERROR|Error)" $(PNR_OUT)/$*/corners.log

@@ -1,0 +1,44 @@
+# =============================================================================
+# corners.tcl
+# Worst slack and paths of each corner after routing
+# =============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+# The routed parasitics are read for every corner, as in the final report
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+set report $::env(REPORTS_DIR)/6_corners.rpt
+set handle [open $report w]
+
+# -----------------------------------------------------------------------------
+# Worst slack
+# -----------------------------------------------------------------------------
+
+puts $handle "Slack"
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -corner [sta::find_corner $corner]]
+    if {[llength $paths] == 0} {
+      close $handle
+      error "no $check path at corner $corner"
+    }
+    set slack [get_property [lindex $paths 0] slack]
+    puts $handle [format "%-4s %-6s %10.1f" $corner $check $slack]
+  }
+}
+puts $handle "End of slack"
+close $handle
+
+# -----------------------------------------------------------------------------
+# Worst paths
+# -----------------------------------------------------------------------------
+
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -corner $corner -fields {fanout} \
+      -digits 1 >> $report
+  }
+}
