@@ -73,3 +73,12 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+
+# Repair aims a little past zero slack, because the routed parasitics are only
+# known after the last repair step
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN  ?= 15

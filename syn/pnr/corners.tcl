@@ -20,7 +20,7 @@ set handle [open $report w]
 puts $handle "Slack"
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner [sta::find_corner $corner]]
+    set paths [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack]
     if {[llength $paths] == 0} {
       close $handle
       error "no $check path at corner $corner"
@@ -30,6 +30,23 @@ foreach corner $::env(CORNERS) {
   }
 }
 puts $handle "End of slack"
+
+# -----------------------------------------------------------------------------
+# Unrouted nets
+# -----------------------------------------------------------------------------
+
+# A net with a driver and at least one load must have routed wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial]} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $handle "Unrouted nets $unrouted"
 close $handle
 
 # -----------------------------------------------------------------------------

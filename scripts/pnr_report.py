@@ -1,0 +1,139 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py
+# Table of the unit layout runs
+# =============================================================================
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+SLACK_LINE = re.compile(r"^(\w+)\s+(setup|hold)\s+(-?\d+(?:\.\d+)?)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Readers
+# -----------------------------------------------------------------------------
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text()
+
+
+def read_metric(path, key):
+    metrics = json.loads(read_text(path))
+    if key not in metrics:
+        raise ReportError(f"{path} has no {key}")
+    return metrics[key]
+
+
+def read_run(path):
+    fields = read_text(path).split()
+    if len(fields) != 3:
+        raise ReportError(f"{path} does not hold a commit, top and build")
+    return fields
+
+
+def read_slack(path):
+    lines = read_text(path).splitlines()
+    if "Slack" not in lines or "End of slack" not in lines:
+        raise ReportError(f"{path} has no slack section")
+    section = lines[lines.index("Slack") + 1 : lines.index("End of slack")]
+    slack = {}
+    for line in section:
+        match = SLACK_LINE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}: cannot read '{line}'")
+        slack[match[1], match[2]] = float(match[3])
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise ReportError(f"{path} has no {check} slack at {corner}")
+    return slack
+
+
+def read_unrouted(path):
+    match = re.search(r"^Unrouted nets (\d+)$", read_text(path), re.M)
+    if not match:
+        raise ReportError(f"{path} has no count of unrouted nets")
+    return int(match[1])
+
+
+# -----------------------------------------------------------------------------
+# One run
+# -----------------------------------------------------------------------------
+
+
+def unit_row(out, name):
+    folder = out / name
+    base = Path("asap7") / name / "base"
+    logs = folder / "logs" / base
+    reports = folder / "reports" / base
+
+    commit, top, build = read_run(folder / "run.txt")
+    finish = logs / "6_report.json"
+    metric = lambda key: read_metric(finish, "finish__design__" + key)
+    cells = metric("instance__count__stdcell") - metric("instance__count__class:tap_cell")
+    macros = metric("instance__count__macros")
+    area = metric("instance__area")
+    utilization = metric("instance__utilization")
+    drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+    slack = read_slack(reports / "6_corners.rpt")
+    unrouted = read_unrouted(reports / "6_corners.rpt")
+
+    row = [name, top, build, commit, f"{cells:,}", str(macros), f"{area:,.0f}",
+           f"{100 * utilization:.0f}%"]
+    row += [f"{slack[corner, check]:.1f}" for corner in CORNERS for check in CHECKS]
+    row += [str(unrouted), str(drc)]
+    passed = unrouted == 0 and drc == 0 and min(slack.values()) >= 0
+    return row, passed
+
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", type=Path, default=Path("build/pnr"))
+    parser.add_argument("runs", nargs="+")
+    args = parser.parse_args()
+
+    header = ["Run", "Top", "Build", "Commit", "Cells", "Macros", "Area um2", "Util"]
+    header += [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
+    header += ["Unrouted", "DRC"]
+
+    rows = []
+    failed = []
+    for name in args.runs:
+        try:
+            row, passed = unit_row(args.out, name)
+        except (ReportError, ValueError) as error:
+            failed.append(f"{name}: {error}")
+            continue
+        rows.append(row)
+        if not passed:
+            failed.append(f"{name}: unrouted nets, DRC violations or negative slack")
+
+    widths = [max(len(line[column]) for line in [header] + rows) for column in range(len(header))]
+    for line in [header] + rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip())
+
+    for message in failed:
+        print(f"error: {message}", file=sys.stderr)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
