@@ -249,3 +249,109 @@ ideal clock only, and the fast corner was not analyzed. The reset exceptions
 hold only for this analysis before placement. The netlist was not simulated.
 The small build was synthesized only as ``kcf_cancel`` and ``kcf_ctrl``, to
 check its memory mapping.
+
+******
+Layout
+******
+
+Each unit is placed and routed on its own with the stock OpenROAD flow in the
+ASAP7 PDK, because the block is far larger than the flow can route in one run.
+``make pnr`` runs every unit in turn and then prints the table of results with
+``scripts/pnr_report.py``. ``make pnr-unit-<run>`` runs one unit, and
+``make pnr-report`` prints the table of the runs that are present. The flow is
+found through ``FLOW_HOME`` and is not part of CI.
+
+Runs
+====
+
+Every run uses the same settings, ``syn/pnr/config.mk``, and the same
+constraints, ``syn/pnr/kcf.sdc``. A run is named after a file
+``syn/pnr/<run>.mk``, which holds what sets the run apart: its top module
+(``PNR_TOP``, default the run name), its build (``PNR_BUILD``, default large)
+and any top-level parameters. The runs of ``make pnr`` are listed in the table
+below.
+
+=============  ================  =====  =======================================
+Run            Top               Build  Contents
+=============  ================  =====  =======================================
+kcf_alloc      kcf_alloc         Large  Peak allocator
+kcf_cancel     kcf_cancel        Large  Last cancellation stage with its delay
+                                        line and residual counter
+                                        (``IS_LAST`` = 1)
+kcf_regs       kcf_regs          Large  Registers, carrier tables and
+                                        statistics
+kcf_cpg_gen    kcf_cpg_gen       Large  One pulse generator with its pulse
+                                        memories
+kcf_cpg_sum    kcf_cpg_sum       Large  One lane sum over the eight generators
+kcf_synth      kcf_synth         Large  Pulse synthesis with its prototype
+                                        memory
+kcf_fair       kcf_fair          Large  Fairness loop
+kcf_excess     kcf_excess        Small  Correction, at the reduced size
+kcf_detect     kcf_detect        Small  Peak detection, at the reduced size
+=============  ================  =====  =======================================
+
+A run of more than about 40,000 cells needs more memory than the machines of
+the flow provide, so ``kcf_excess`` and ``kcf_detect`` are laid out at the
+reduced size given in the table. The rest of ``kcf_cpg`` is the generator and
+lane sum repeated, and the rest of ``kcf_ctrl`` is the window counter.
+
+Settings
+========
+
+The flow reads the file list of the build through its slang frontend. The RAM
+wrappers are replaced by the same macro views as in synthesis, and the macros
+enter from the PDK's abstract and liberty files, so the flow's own memory
+mapping finds no memory to map. The settings of ``syn/pnr/config.mk`` are
+given in the table below.
+
+=========================  ====================================================
+Setting                    Value
+=========================  ====================================================
+Frontend                   slang, with ``SYNTHESIS`` defined
+Synthesis arguments        ``-noabc``, the flow's own ABC pass maps the logic
+Adder map                  None, carry chains use the generic mapping
+Macros                     ``fakeram7_256x32``, ``fakeregfile_128x64``
+Macro halo                 2 um on each side
+Analysis corners           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
+Core utilization           40%
+Placement density          0.55
+Setup repair margin        20 ps
+Hold repair margin         15 ps
+Cores per run              2
+=========================  ====================================================
+
+The repair margins make the flow repair past zero slack, because the final
+parasitics are extracted only after the last repair step. They do not change
+the clock or the checks.
+
+Constraints
+===========
+
+The layout constraints have the values of the synthesis constraints: a
+2034 ps clock, input delays of 500 ps (max) and 50 ps (min), output delays of
+500 ps (max) and -20 ps (min), the same driving cell and the same load. The
+clock is propagated after clock tree synthesis. The flow buffers the reset
+net, so the recovery and removal checks of the reset are timed and the layout
+constraints hold no timing exception. As in synthesis, the ports of a unit get
+the delays of the block ports.
+
+Sign-off
+========
+
+A run passes when every net is routed, the detailed router reports no DRC
+violation, and the setup and hold slack of every path is positive or zero at
+both corners. After the flow finishes, ``syn/pnr/corners.tcl`` loads the
+routed design with its extracted parasitics and writes
+``reports/asap7/<run>/base/6_corners.rpt``, with the worst setup and hold
+slack of each corner, the count of unrouted nets and the worst paths. The
+report reader fails if a run, a report, a section or a value is missing, or if
+a run fails any of these checks.
+
+The files of a run are written to ``build/pnr/<run>``. ``run.txt`` holds the
+commit, top and build of the run, with a plus sign after the commit if the
+sources differed from it.
+
+Results
+=======
+
+RESULTS_PLACEHOLDER
