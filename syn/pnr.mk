@@ -7,6 +7,9 @@ PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
              kcf_synth kcf_fair kcf_excess kcf_detect
 PNR_OUT   ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
+
+# A larger run needs more memory than a shared machine can give
+PNR_MAX_CELLS ?= 40000
 PNR_FLOW  ?= $(MAKE) --no-print-directory -C $(FLOW_HOME)
 
 .PHONY: pnr pnr-report $(PNR_RUNS:%=pnr-unit-%) $(PNR_RUNS:%=pnr-corners-%)
@@ -37,7 +40,15 @@ $(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf
 	  > $(PNR_OUT)/$*/run.txt
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* NUM_CORES=$(PNR_CORES) \
-	  finish 2>&1 | tee $(PNR_OUT)/$*/flow.log
+	  synth 2>&1 | tee $(PNR_OUT)/$*/flow.log
+	@cells=$$(sed -nE 's/^ *([0-9]+) +[0-9.E+]+ +cells$$/\1/p' \
+	  $(PNR_OUT)/$*/reports/asap7/$*/base/synth_stat.txt | head -1); \
+	test -n "$$cells" || { echo "error: no cell count in the synthesis of $*" >&2; exit 1; }; \
+	test $$cells -le $(PNR_MAX_CELLS) || \
+	  { echo "error: $* has $$cells cells, over the $(PNR_MAX_CELLS) of one run" >&2; exit 1; }
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* NUM_CORES=$(PNR_CORES) \
+	  finish 2>&1 | tee -a $(PNR_OUT)/$*/flow.log
 	$(MAKE) --no-print-directory pnr-corners-$*
 
 # Slack of each corner from the routed design and its extracted parasitics
