@@ -1,12 +1,12 @@
 ..
    ============================================================================
    synthesis.rst
-   Synthesis and static timing in ASAP7
+   Synthesis, static timing and layout in ASAP7
    ============================================================================
 
-###############################
-Kohima-CFR Synthesis and Timing
-###############################
+##########################################
+Kohima-CFR Synthesis, Timing and Layout
+##########################################
 
 .. sectnum::
 
@@ -290,9 +290,12 @@ kcf_excess     kcf_excess        Small  Correction, at the reduced size
 kcf_detect     kcf_detect        Small  Peak detection, at the reduced size
 =============  ================  =====  =======================================
 
-A run of more than about 40,000 cells needs more memory than the machines of
-the flow provide, so ``kcf_excess`` and ``kcf_detect`` are laid out at the
-reduced size given in the table. The rest of ``kcf_cpg`` is the generator and
+A run of more than about 40,000 cells needs more memory than a shared machine
+can give (about 18 GB at 60,000 cells), so ``kcf_excess`` and ``kcf_detect``
+are given the small build. ``make pnr-unit-<run>`` stops after synthesis when
+the flow's netlist holds more than ``PNR_MAX_CELLS`` cells (default 40,000).
+The flow synthesizes without Booth encoding, so its cell counts are higher than
+those of ``make synth-units``. The rest of ``kcf_cpg`` is the generator and
 lane sum repeated, and the rest of ``kcf_ctrl`` is the window counter.
 
 Settings
@@ -354,4 +357,48 @@ sources differed from it.
 Results
 =======
 
-RESULTS_PLACEHOLDER
+The runs that finished are given in the table below, as printed by
+``make pnr-report``. Slack is in ps, and the cell count leaves out fill and tap
+cells.
+
+===========  =====  =======  =====  ======  ====  ========  =======  ========  =======  ========  ===
+Run          Build  Commit   Cells  Area    Util  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC
+                                    (um2)
+===========  =====  =======  =====  ======  ====  ========  =======  ========  =======  ========  ===
+kcf_alloc    Large  0555528  6,536  811     51%   608.3     13.5     831.7     24.4     0         0
+kcf_cpg_sum  Large  37a82ce  1,995  261     47%   1057.1    16.7     1315.6    28.3     0         0
+===========  =====  =======  =====  ======  ====  ========  =======  ========  =======  ========  ===
+
+Both runs pass. Their RTL is the same, because no RTL file changed between the
+two commits. ``kcf_alloc`` was placed and routed with repair margins of zero,
+since the margins were added to the settings after its timing repair steps.
+
+Open runs
+=========
+
+The runs in the table below did not finish. The slack given for a run killed
+in detailed routing is the flow's estimate after global routing, the worst of
+both corners.
+
+=============  ========================================================================
+Run            State
+=============  ========================================================================
+kcf_cancel     Killed in detailed routing when the machine ran out of memory, at 136
+               violations in the third iteration. After global routing: 16,740 cells,
+               2 macros, 44% utilization, setup slack 174.7 ps, hold slack 17.8 ps.
+               Detailed routing was restarted from the global route.
+kcf_regs       Killed in the first iteration of detailed routing when the machine ran
+               out of memory. After global routing: 26,487 cells, 46% utilization,
+               setup slack 455.8 ps, hold slack 38.5 ps.
+kcf_cpg_gen    Started, not finished.
+kcf_synth      Not run.
+kcf_fair       Not run.
+kcf_excess     Stopped after synthesis. The small build gives 76,641 cells in the
+               flow, so the unit needs runs of its submodules (``kcf_rsqrt``,
+               ``kcf_recip`` and the ``kcf_excess_mul`` multipliers) instead.
+kcf_detect     Not run. The small build has not been synthesized in the flow.
+=============  ========================================================================
+
+No setup or hold failure has been found in layout so far, so no failing path
+is listed. ``make pnr`` as a whole has not passed, and the gate-level
+simulation of a routed netlist has not been run.
