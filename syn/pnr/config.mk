@@ -11,11 +11,12 @@ PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 # PNR_RUN names a file of run settings beside this one. It sets PNR_TOP and
 # PNR_BUILD where they differ from the run name and the large build.
-PNR_RUN   ?= kcf_alloc
-PNR_TOP   ?= $(PNR_RUN)
-PNR_BUILD ?= large
+PNR_RUN ?= kcf_alloc
 
 include $(PNR_HOME)/syn/pnr/$(PNR_RUN).mk
+
+PNR_TOP   ?= $(PNR_RUN)
+PNR_BUILD ?= large
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(PNR_TOP)
@@ -40,7 +41,7 @@ export SDC_FILE        = $(PNR_HOME)/syn/pnr/kcf.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
-# Carry chains are left to the generic mapping, so no adder cells are used
+# No mapping to the PDK's full-adder cells
 export ADDER_MAP_FILE :=
 
 # -----------------------------------------------------------------------------

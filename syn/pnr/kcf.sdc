@@ -20,6 +20,8 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Ports
 # -----------------------------------------------------------------------------
 
+# The reset is timed like any other input, with recovery and removal checks,
+# because the flow buffers its net before routing
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay  -max $input_max  -clock clk $data_inputs
