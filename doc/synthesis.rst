@@ -383,14 +383,16 @@ both corners.
 =============  ========================================================================
 Run            State
 =============  ========================================================================
-kcf_cancel     Killed in detailed routing when the machine ran out of memory, at 136
-               violations in the third iteration. After global routing: 16,740 cells,
-               2 macros, 44% utilization, setup slack 174.7 ps, hold slack 17.8 ps.
-               Detailed routing was restarted from the global route.
+kcf_cancel     Killed in detailed routing when the machine ran out of memory, twice:
+               at 136 violations in the third iteration, and again in the second
+               iteration after a restart from the global route. After global routing:
+               16,740 cells, 2 macros, 44% utilization, setup slack 174.7 ps, hold
+               slack 17.8 ps.
 kcf_regs       Killed in the first iteration of detailed routing when the machine ran
                out of memory. After global routing: 26,487 cells, 46% utilization,
                setup slack 455.8 ps, hold slack 38.5 ps.
-kcf_cpg_gen    Started, not finished.
+kcf_cpg_gen    Still running at the time of writing. After clock tree synthesis:
+               setup slack 225.6 ps, hold slack 15.1 ps (19,791 cells from synthesis).
 kcf_synth      Not run.
 kcf_fair       Not run.
 kcf_excess     Stopped after synthesis. The small build gives 76,641 cells in the
