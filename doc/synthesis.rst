@@ -391,7 +391,7 @@ kcf_cancel     Killed in detailed routing when the machine ran out of memory, tw
 kcf_regs       Killed in the first iteration of detailed routing when the machine ran
                out of memory. After global routing: 26,487 cells, 46% utilization,
                setup slack 455.8 ps, hold slack 38.5 ps.
-kcf_cpg_gen    Still running at the time of writing. After clock tree synthesis:
+kcf_cpg_gen    Not finished. After clock tree synthesis:
                setup slack 225.6 ps, hold slack 15.1 ps (19,791 cells from synthesis).
 kcf_synth      Not run.
 kcf_fair       Not run.
