@@ -1,12 +1,12 @@
 ..
    ============================================================================
    synthesis.rst
-   Synthesis and static timing in ASAP7
+   Synthesis, static timing and layout in ASAP7
    ============================================================================
 
-###############################
-Kohima-CFR Synthesis and Timing
-###############################
+##########################################
+Kohima-CFR Synthesis, Timing and Layout
+##########################################
 
 .. sectnum::
 
@@ -286,11 +286,166 @@ with ripple carries.
 What Was Not Run
 ****************
 
-No placement, clock tree synthesis, routing or parasitic extraction was run,
-so every wire has zero load and the clock is ideal. Hold was checked with the
+The synthesis runs above have no placement, clock tree or parasitics, so every
+wire has zero load and the clock is ideal. Their hold was checked with the
 ideal clock only, and the fast corner was not analyzed. The reset exceptions
-hold only for this analysis before placement. The netlist was not simulated.
-The units of the small build were not synthesized one by one, and the units
+hold only for this analysis before placement. The gate-level runs of the
+small netlist are described in the verification plan. The units of the small build were not synthesized one by one, and the units
 ``kcf_detect``, ``kcf_alloc``, ``kcf_excess`` and ``kcf_cancel`` were not
 synthesized again after the changes to the pulse writes and the counters.
 Only ``kcf_ctrl`` and ``kcf_regs`` were synthesized with ripple carries.
+
+******
+Layout
+******
+
+Each unit is placed and routed on its own with the stock OpenROAD flow in the
+ASAP7 PDK, because the block is far larger than the flow can route in one run.
+``make pnr`` runs every unit in turn and then prints the table of results with
+``scripts/pnr_report.py``. ``make pnr-unit-<run>`` runs one unit, and
+``make pnr-report`` prints the table of the runs that are present. The flow is
+found through ``FLOW_HOME`` and is not part of CI.
+
+Runs
+====
+
+Every run uses the same settings, ``syn/pnr/config.mk``, and the same
+constraints, ``syn/pnr/kcf.sdc``. A run is named after a file
+``syn/pnr/<run>.mk``, which holds what sets the run apart: its top module
+(``PNR_TOP``, default the run name), its build (``PNR_BUILD``, default large)
+and any top-level parameters. The runs of ``make pnr`` are listed in the table
+below.
+
+=============  ================  =====  =======================================
+Run            Top               Build  Contents
+=============  ================  =====  =======================================
+kcf_alloc      kcf_alloc         Large  Peak allocator
+kcf_cancel     kcf_cancel        Large  Last cancellation stage with its delay
+                                        line and residual counter
+                                        (``IS_LAST`` = 1)
+kcf_regs       kcf_regs          Large  Registers, carrier tables and
+                                        statistics
+kcf_cpg_gen    kcf_cpg_gen       Large  One pulse generator with its pulse
+                                        memories
+kcf_cpg_sum    kcf_cpg_sum       Large  One lane sum over the eight generators
+kcf_synth      kcf_synth         Large  Pulse synthesis with its prototype
+                                        memory
+kcf_fair       kcf_fair          Large  Fairness loop
+kcf_excess     kcf_excess        Small  Correction, at the reduced size
+kcf_detect     kcf_detect        Small  Peak detection, at the reduced size
+=============  ================  =====  =======================================
+
+A run of more than about 40,000 cells needs more memory than a shared machine
+can give (about 18 GB at 60,000 cells), so ``kcf_excess`` and ``kcf_detect``
+are given the small build. ``make pnr-unit-<run>`` stops after synthesis when
+the flow's netlist holds more than ``PNR_MAX_CELLS`` cells (default 40,000).
+The flow synthesizes without Booth encoding, so its cell counts are higher than
+those of ``make synth-units``. The rest of ``kcf_cpg`` is the generator and
+lane sum repeated, and the rest of ``kcf_ctrl`` is the window counter.
+
+Settings
+========
+
+The flow reads the file list of the build through its slang frontend. The RAM
+wrappers are replaced by the same macro views as in synthesis, and the macros
+enter from the PDK's abstract and liberty files, so the flow's own memory
+mapping finds no memory to map. The settings of ``syn/pnr/config.mk`` are
+given in the table below.
+
+=========================  ====================================================
+Setting                    Value
+=========================  ====================================================
+Frontend                   slang, with ``SYNTHESIS`` defined
+Synthesis arguments        ``-noabc``, the flow's own ABC pass maps the logic
+Adder map                  None, carry chains use the generic mapping
+Macros                     ``fakeram7_256x32``, ``fakeregfile_128x64``
+Macro halo                 2 um on each side
+Analysis corners           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
+Core utilization           40%
+Placement density          0.55
+Setup repair margin        20 ps
+Hold repair margin         15 ps
+Cores per run              2
+=========================  ====================================================
+
+The repair margins make the flow repair past zero slack, because the final
+parasitics are extracted only after the last repair step. They do not change
+the clock or the checks.
+
+Constraints
+===========
+
+The layout constraints have the values of the synthesis constraints: a
+2034 ps clock, input delays of 500 ps (max) and 50 ps (min), output delays of
+500 ps (max) and -20 ps (min), the same driving cell and the same load. The
+clock is propagated after clock tree synthesis. The flow buffers the reset
+net, so the recovery and removal checks of the reset are timed and the layout
+constraints hold no timing exception. As in synthesis, the ports of a unit get
+the delays of the block ports.
+
+Sign-off
+========
+
+A run passes when every net is routed, the detailed router reports no DRC
+violation, and the setup and hold slack of every path is positive or zero at
+both corners. After the flow finishes, ``syn/pnr/corners.tcl`` loads the
+routed design with its extracted parasitics and writes
+``reports/asap7/<run>/base/6_corners.rpt``, with the worst setup and hold
+slack of each corner, the count of unrouted nets and the worst paths. The
+report reader fails if a run, a report, a section or a value is missing, or if
+a run fails any of these checks.
+
+The files of a run are written to ``build/pnr/<run>``. ``run.txt`` holds the
+commit, top and build of the run, with a plus sign after the commit if the
+sources differed from it.
+
+Results
+=======
+
+The runs that finished are given in the table below, as printed by
+``make pnr-report``. Slack is in ps, and the cell count leaves out fill and tap
+cells.
+
+===========  =====  =======  =====  ======  ====  ========  =======  ========  =======  ========  ===
+Run          Build  Commit   Cells  Area    Util  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC
+                                    (um2)
+===========  =====  =======  =====  ======  ====  ========  =======  ========  =======  ========  ===
+kcf_alloc    Large  0555528  6,536  811     51%   608.3     13.5     831.7     24.4     0         0
+kcf_cpg_sum  Large  37a82ce  1,995  261     47%   1057.1    16.7     1315.6    28.3     0         0
+===========  =====  =======  =====  ======  ====  ========  =======  ========  =======  ========  ===
+
+Both runs pass. Their RTL is the same, because no RTL file changed between the
+two commits. ``kcf_alloc`` was placed and routed with repair margins of zero,
+since the margins were added to the settings after its timing repair steps.
+
+Open runs
+=========
+
+The runs in the table below did not finish. The slack given for a run killed
+in detailed routing is the flow's estimate after global routing, the worst of
+both corners.
+
+=============  ========================================================================
+Run            State
+=============  ========================================================================
+kcf_cancel     Killed in detailed routing when the machine ran out of memory, twice:
+               at 136 violations in the third iteration, and again in the second
+               iteration after a restart from the global route. After global routing:
+               16,740 cells, 2 macros, 44% utilization, setup slack 174.7 ps, hold
+               slack 17.8 ps.
+kcf_regs       Killed in the first iteration of detailed routing when the machine ran
+               out of memory. After global routing: 26,487 cells, 46% utilization,
+               setup slack 455.8 ps, hold slack 38.5 ps.
+kcf_cpg_gen    Not finished. After clock tree synthesis:
+               setup slack 225.6 ps, hold slack 15.1 ps (19,791 cells from synthesis).
+kcf_synth      Not run.
+kcf_fair       Not run.
+kcf_excess     Stopped after synthesis. The small build gives 76,641 cells in the
+               flow, so the unit needs runs of its submodules (``kcf_rsqrt``,
+               ``kcf_recip`` and the ``kcf_excess_mul`` multipliers) instead.
+kcf_detect     Not run. The small build has not been synthesized in the flow.
+=============  ========================================================================
+
+No setup or hold failure has been found in layout so far, so no failing path
+is listed. ``make pnr`` as a whole has not passed, and the gate-level
+simulation of a routed netlist has not been run.

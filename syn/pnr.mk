@@ -1,0 +1,60 @@
+# =============================================================================
+# pnr.mk
+# OpenROAD layout of each unit, run outside CI
+# =============================================================================
+
+PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
+             kcf_synth kcf_fair kcf_excess kcf_detect
+PNR_OUT   ?= $(BUILD_DIR)/pnr
+PNR_CORES ?= 2
+
+# A larger run needs more memory than a shared machine can give
+PNR_MAX_CELLS ?= 40000
+PNR_FLOW  ?= $(MAKE) --no-print-directory -C $(FLOW_HOME)
+
+.PHONY: pnr pnr-report $(PNR_RUNS:%=pnr-unit-%) $(PNR_RUNS:%=pnr-corners-%)
+
+pnr: $(PNR_RUNS:%=pnr-unit-%)
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	python3 scripts/pnr_report.py --out $(PNR_OUT) $(PNR_RUNS)
+
+# -----------------------------------------------------------------------------
+# Unit runs
+# -----------------------------------------------------------------------------
+
+# A run file may set its own top and build
+pnr_setting = $(or $(shell sed -n 's/^PNR_$(2) *[:?]*= *//p' syn/pnr/$(1).mk),$(3))
+
+# The commit, top and build are written before the run, so that the table can
+# name them. A plus sign marks sources that differ from the commit.
+$(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf.sdc
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	$(call need_tool,openroad)
+	$(call need_tool,$(YOSYS))
+	@mkdir -p $(PNR_OUT)/$*
+	@commit=$$(git rev-parse --short=7 HEAD); \
+	git diff --quiet HEAD -- rtl syn/kcf_ram_1p.sv syn/kcf_ram_1r1w.sv || commit=$$commit+; \
+	echo "$$commit $(call pnr_setting,$*,TOP,$*) $(call pnr_setting,$*,BUILD,large)" \
+	  > $(PNR_OUT)/$*/run.txt
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* NUM_CORES=$(PNR_CORES) \
+	  synth 2>&1 | tee $(PNR_OUT)/$*/flow.log
+	@cells=$$(sed -nE 's/^ *([0-9]+) +[0-9.E+]+ +cells$$/\1/p' \
+	  $(PNR_OUT)/$*/reports/asap7/$*/base/synth_stat.txt | head -1); \
+	test -n "$$cells" || { echo "error: no cell count in the synthesis of $*" >&2; exit 1; }; \
+	test $$cells -le $(PNR_MAX_CELLS) || \
+	  { echo "error: $* has $$cells cells, over the $(PNR_MAX_CELLS) of one run" >&2; exit 1; }
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* NUM_CORES=$(PNR_CORES) \
+	  finish 2>&1 | tee -a $(PNR_OUT)/$*/flow.log
+	$(MAKE) --no-print-directory pnr-corners-$*
+
+# Slack of each corner from the routed design and its extracted parasitics
+$(PNR_RUNS:%=pnr-corners-%): pnr-corners-%:
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* \
+	  RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=6_corners \
+	  run 2>&1 | tee $(PNR_OUT)/$*/corners.log
+	@! grep -E "^(\[ERROR|Error)" $(PNR_OUT)/$*/corners.log
