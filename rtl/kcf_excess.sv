@@ -8,12 +8,11 @@ module kcf_excess #(
     parameter type               req_t   = kcf_pkg::kcf_excess_req_t,
     parameter type               start_t = kcf_pkg::kcf_start_t
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              en,
-    input  req_t              req,
-    output start_t            start,
-    output kcf_pkg::kcf_csq_t csq
+    input  logic   clk,
+    input  logic   rst_n,
+    input  logic   en,
+    input  req_t   req,
+    output start_t start
 );
 
   import kcf_pkg::*;
@@ -48,16 +47,13 @@ module kcf_excess #(
   localparam int unsigned ST_CPROD = ST_GAIN + 1;
   localparam int unsigned ST_CROUND = ST_CPROD + 1;
   localparam int unsigned ST_CSAT = ST_CROUND + 1;
-  localparam int unsigned ST_MAG = ST_CSAT + 1;
-  localparam int unsigned ST_CSQ1 = ST_MAG + 1;
-  localparam int unsigned ST_CSQ = ST_CSQ1 + 1;
   localparam int unsigned ST_OUT = EXCESS_LAT;
 
   if (ST_RECIP != ST_ROOT + 1) begin : g_recip_check
     $error("reciprocal must arrive one stage after the root");
   end
 
-  if (ST_CSQ > ST_OUT) begin : g_latency_check
+  if (ST_CSAT > ST_OUT) begin : g_latency_check
     $error("pipeline is longer than the fixed excess latency");
   end
 
@@ -453,30 +449,6 @@ module kcf_excess #(
   end
 
   // ---------------------------------------------------------------------------
-  // Squared magnitude
-  // ---------------------------------------------------------------------------
-
-  logic [1:0][MAG_W-1:0] mag_q;
-  logic [1:0][2*MAG_W-1:0] mag_sq_q;
-  logic [ST_OUT:ST_CSQ][CSQ_W-1:0] csq_q;
-  logic [2*MAG_W:0] mag_sum;
-
-  assign mag_sum = (2 * MAG_W + 1)'(mag_sq_q[0]) + (2 * MAG_W + 1)'(mag_sq_q[1]);
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      mag_q[0] <= MAG_W'(corr_q[ST_CSAT].i < 0 ? -corr_q[ST_CSAT].i : corr_q[ST_CSAT].i);
-      mag_q[1] <= MAG_W'(corr_q[ST_CSAT].q < 0 ? -corr_q[ST_CSAT].q : corr_q[ST_CSAT].q);
-
-      mag_sq_q[0] <= mag_q[0] * mag_q[0];
-      mag_sq_q[1] <= mag_q[1] * mag_q[1];
-
-      csq_q[ST_CSQ] <= CSQ_W'(mag_sum >> 12);
-      for (int st = ST_CSQ + 1; st <= ST_OUT; st++) csq_q[st] <= csq_q[st-1];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
@@ -488,10 +460,6 @@ module kcf_excess #(
     start.bank  = tag_q[ST_OUT].bank;
     start.c_i   = corr_q[ST_OUT].i;
     start.c_q   = corr_q[ST_OUT].q;
-
-    csq.valid   = valid_q[ST_OUT];
-    csq.win     = tag_q[ST_OUT].win;
-    csq.csq     = csq_q[ST_OUT];
   end
 
   // ---------------------------------------------------------------------------
@@ -500,10 +468,6 @@ module kcf_excess #(
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // reset also disables the assertions
-
-  a_start_csq_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    start.valid == csq.valid && start.win == csq.win);
 
   a_corr_symmetric :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -517,7 +481,7 @@ module kcf_excess #(
   assert property (@(posedge clk) disable iff (!rst_n) valid_q[ST_F] |-> f_q[F_W-1:F_W-2] == 2'b10);
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !en |=> $stable(start) && $stable(csq));
+  assert property (@(posedge clk) disable iff (!rst_n) !en |=> $stable(start));
 
   a_level_range :
   assert property (@(posedge clk) disable iff (!rst_n) en && req.valid |-> req.level <= LEVEL_W'(LEVEL_ONE));

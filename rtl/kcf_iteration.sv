@@ -25,7 +25,6 @@ module kcf_iteration #(
     input  kcf_pkg::kcf_levels_t   [          1:0]                      level_ctx,
     input  pulse_wr_t                                                   pulse_wr,
     output logic                   [          1:0]                      bank_busy,
-    output kcf_pkg::kcf_csq_t                                           csq,
     output kcf_pkg::kcf_peak_evt_t                                      peak_evt,
     output kcf_pkg::kcf_over_evt_t                                      over_evt
 );
@@ -85,8 +84,7 @@ module kcf_iteration #(
       .rst_n(rst_n),
       .en   (en),
       .req  (req),
-      .start(start),
-      .csq  (csq)
+      .start(start)
   );
 
   kcf_cpg #(
@@ -163,10 +161,6 @@ module kcf_iteration #(
   a_start_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     en && start.valid |-> start.win == start_win_line_q[START_LAT-1]);
-
-  a_csq_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    en && csq.valid |-> csq.win == start_win_line_q[START_LAT-1]);
 
   a_request_window :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -56,7 +56,6 @@ package kcf_pkg;
   localparam int unsigned THR_W = 16;  // Q0.16 threshold
   localparam int unsigned GUARD_W = 7;  // 4 to 64 detection samples
   localparam int unsigned CORR_W = 19;  // Q3.16 correction component
-  localparam int unsigned CSQ_W = 26;  // |c|^2, LSB 2^-20
   localparam int unsigned COEF_W = 16;  // Q2.14 pulse coefficient
   localparam int unsigned PROTO_W = 16;  // Q1.15 prototype coefficient
   localparam int unsigned WEIGHT_W = 18;  // Q1.17 linear weight
@@ -199,13 +198,6 @@ package kcf_pkg;
     logic signed [CORR_W-1:0] c_i;
     logic signed [CORR_W-1:0] c_q;
   } kcf_start_t;
-
-  // Squared correction of a started pulse, kcf_excess to kcf_fair
-  typedef struct packed {
-    logic             valid;
-    logic             win;
-    logic [CSQ_W-1:0] csq;
-  } kcf_csq_t;
 
   // Energy taken out of one output beat, kcf_fair_tap to kcf_fair
   typedef struct packed {

@@ -146,12 +146,6 @@ module kcf_top #(
   logic                                            evt_short_window;
   logic                                            evt_quiet_window;
 
-  // The iterations still report the squared correction of every start, which
-  // nothing reads because the estimate counts the injected energy.
-  /* verilator lint_off UNUSEDSIGNAL */
-  kcf_csq_t       [       ITERS-1:0]               csq;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign pwr.last    = s_pwr_tlast;
   assign pwr.carrier = s_pwr_tid;
   assign pwr.power   = s_pwr_tdata;
@@ -241,7 +235,6 @@ module kcf_top #(
         .level_ctx (level_ctx),
         .pulse_wr  (pulse_wr),
         .bank_busy (bank_busy[iter]),
-        .csq       (csq[iter]),
         .peak_evt  (peak_evt[iter]),
         .over_evt  (over_evt[iter])
     );

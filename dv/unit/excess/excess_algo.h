@@ -61,7 +61,6 @@ inline uint32_t target(const Request &req) {
 
 struct Result {
   int32_t c_i, c_q;
-  uint32_t csq;
 };
 
 constexpr int64_t C_MAX = (1 << 18) - 1;
@@ -84,7 +83,7 @@ inline Result compute(const Request &req) {
   const int64_t d = 2 * e1 - e0 - e2;
   const int64_t mag_a = a < 0 ? -a : a;
 
-  Result res{0, 0, 0};
+  Result res{0, 0};
   if (e1 == 0) return res;
 
   // Reciprocal square root of e1
@@ -129,10 +128,9 @@ inline Result compute(const Request &req) {
   const int64_t y = (k <= 16) ? (p >> (16 - k)) : (p << 1);
   const int64_t g = (f > y) ? f - y : 0;
 
-  // Correction and squared magnitude
+  // Correction
   res.c_i = int32_t(saturate(asr(ci * g + (int64_t(1) << 24), 25)));
   res.c_q = int32_t(saturate(asr(cq * g + (int64_t(1) << 24), 25)));
-  res.csq = uint32_t((int64_t(res.c_i) * res.c_i + int64_t(res.c_q) * res.c_q) >> 12);
   return res;
 }
 

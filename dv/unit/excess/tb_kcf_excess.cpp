@@ -27,7 +27,6 @@ static const int DET_W = 18;
 static const int THR_W = 16;
 static const int LEVEL_W = 16;
 static const int CORR_W = 19;
-static const int CSQ_W = 26;
 static const int DET_MAX = (1 << (DET_W - 1)) - 1;
 static const int DET_MIN = -(1 << (DET_W - 1));
 
@@ -125,9 +124,6 @@ struct Output {
   int bank;
   int c_i;
   int c_q;
-  bool csq_valid;
-  int csq_win;
-  uint32_t csq;
 };
 
 static Output sample_output(const Vkcf_excess &dut) {
@@ -145,10 +141,6 @@ static Output sample_output(const Vkcf_excess &dut) {
   o.win = int((s >> lsb) & 1);
   lsb += 1;
   o.valid = (s >> lsb) & 1;
-  const uint32_t c = dut.csq;
-  o.csq = c & ((1u << CSQ_W) - 1);
-  o.csq_win = (c >> CSQ_W) & 1;
-  o.csq_valid = (c >> (CSQ_W + 1)) & 1;
   return o;
 }
 
@@ -363,7 +355,7 @@ class Bench {
       dut_->en = uniform_bit();
       tick();
       const Output o = sample_output(*dut_);
-      if (o.valid || o.csq_valid) fail("valid output during reset");
+      if (o.valid) fail("valid output during reset");
     }
     dut_->rst_n = 1;
     dut_->eval();
@@ -431,12 +423,12 @@ class Bench {
 
   void check(const Output &o) {
     if (pipe_.size() < size_t(EXCESS_LAT)) {
-      if (o.valid || o.csq_valid) fail("valid output without a request");
+      if (o.valid) fail("valid output without a request");
       return;
     }
     const Request req = pipe_.front();
     pipe_.pop_front();
-    if (o.valid != req.valid || o.csq_valid != req.valid) {
+    if (o.valid != req.valid) {
       fail("valid mismatch");
       return;
     }
@@ -448,17 +440,15 @@ class Bench {
     st.count++;
     st.max_error = std::max(st.max_error, error);
 
-    const bool tags_ok = o.win == req.win && o.pos == req.pos && o.gen == req.gen && o.bank == req.bank &&
-                         o.csq_win == req.win;
-    const bool data_ok = o.c_i == expect.c_i && o.c_q == expect.c_q && o.csq == expect.csq;
+    const bool tags_ok = o.win == req.win && o.pos == req.pos && o.gen == req.gen && o.bank == req.bank;
+    const bool data_ok = o.c_i == expect.c_i && o.c_q == expect.c_q;
     if (!tags_ok || !data_ok || !(error < ERROR_BOUND)) {
       char text[400];
       const excess_algo::Request &d = req.data;
       std::snprintf(text, sizeof text,
-                    "%s: b=(%d,%d) c=(%d,%d) a=(%d,%d) T=%u got c=(%d,%d) csq=%u expect c=(%d,%d) csq=%u "
-                    "error %.4f%s",
+                    "%s: b=(%d,%d) c=(%d,%d) a=(%d,%d) T=%u got c=(%d,%d) expect c=(%d,%d) error %.4f%s",
                     KIND_NAMES[req.kind], d.before_i, d.before_q, d.center_i, d.center_q, d.after_i, d.after_q,
-                    d.threshold, o.c_i, o.c_q, o.csq, expect.c_i, expect.c_q, expect.csq, error,
+                    d.threshold, o.c_i, o.c_q, expect.c_i, expect.c_q, error,
                     tags_ok ? "" : " (tags differ)");
       fail(text);
       return;
