@@ -30,19 +30,24 @@ set each carrier's share of that noise.
 - Composite 16-bit I/Q in and out on AXI4-Stream, with a window marker in
   TUSER, a fixed latency and a pipeline that stalls as a whole.
 - Peak detection on a 2x half-band interpolated path (59 taps, band of plus
-  and minus 0.45 Fs), a parabolic height estimate between detection samples,
-  and a programmable guard window of 4 to 64 detection samples.
+  and minus 0.45 Fs), a parabolic height estimate between detection samples
+  with its excess doubled, and a programmable guard window of 4 to 64
+  detection samples.
 - Merging of peaks within one guard window, lowest-free generator allocation
-  with reservations and bank holds, and dropped peaks counted.
-- Correction c = x(1 - T/|x|) by a pipelined reciprocal square root (table
-  seed and two Newton steps), within 2^-15 of full scale.
+  with reservations and bank holds, and dropped peaks counted. From the
+  second iteration on, peaks that the guard passes over start their own
+  pulse while more than three generators are free.
+- Correction toward a programmable level of the threshold per iteration
+  (DP_LEVEL), by a pipelined reciprocal square root (table seed and two
+  Newton steps), within 2^-15 of full scale.
 - Generator banks streaming a 255-tap composite pulse in two fractional
   phases from even and odd pulse memories, two pulse banks per generator.
 - Composite pulse synthesis from per-carrier prototypes and an NCO into the
   free bank, with the carrier table, the controls and the new bank taking
   effect together at a window start.
-- A per-window weight loop: correction energy per window, per-carrier EVM
-  estimates from the power sideband, a min-max controller on log weights
+- A per-window weight loop: the energy injected per window, measured as the
+  difference of the delay-matched input and the output, per-carrier EVM
+  estimates from it and the power sideband, a min-max controller on log weights
   that keeps their mean, commit-time placement of changed or new carriers,
   and normalization to unit center gain.
 - APB4 registers with shadowed controls and carrier table, a prototype memory
