@@ -330,10 +330,11 @@ The outcome of the table is given below.
 ======================  =====  =======================================
 Rows                    Count  Ids
 ======================  =====  =======================================
-Drawn                   35     1 to 35
+Drawn                   38     1 to 38
 Did not build           5      21, 24, 26, 27, 31
-Killed                  27     All others
-Proved equivalent       2      17, 19
+Line gone               3      15, 19, 32
+Killed                  28     All others
+Proved equivalent       1      17
 Waived                  1      13
 Survived                0
 ======================  =====  =======================================
@@ -343,6 +344,12 @@ datapath rows. Three stop Verilator with a width or range warning, which the
 unit test makefiles treat as fatal, and one trips the elaboration check on the
 interpolator latency. Rows 31 to 34 were drawn in their place. Row 31 did not
 build either and row 35 was drawn for it.
+
+Three lines were later rewritten. The tap sum of row 15 was split into parts
+of at most 24 bits, the position cast of row 19 went with the new allocation
+rules, and the carrier test of row 32 moved into kcf_fair_operand. One control
+row (36) and two datapath rows (37 and 38) were drawn in their place and are
+killed by the tests that the table names.
 
 Reassigned tests
 ================
@@ -373,8 +380,8 @@ which needs no build, and then expects writes to both slots to succeed.
 Equivalent rows
 ===============
 
-Rows 17 and 19 cannot change any output and are proved equivalent to the RTL
-with eqy. Each proof reads the module alone with ``read_slang``, the RTL as
+Row 17 cannot change any output and is proved equivalent to the RTL with
+eqy. Each proof reads the module alone with ``read_slang``, the RTL as
 gold and the mutated copy as gate, and runs in both builds. The proofs are
 listed in the table below.
 
@@ -383,12 +390,9 @@ Row  Module           Fault                                           Proof
 ===  ===============  ==============================================  ========
 17   kcf_synth_dp     Arithmetic shift of the tap offset made         m17.eqy
                       logical, on a sum cut to 8 bits
-19   kcf_alloc        Cast of a 2-bit peak position narrowed to       m19.eqy
-                      DIST_W - 1 bits, still wider than the field
 ===  ===============  ==============================================  ========
 
-``make mutants-eqy`` runs both proofs in both builds in about 5 minutes. Both
-pass. As a check of the setup, the same eqy script run against row 11, which
+``make mutants-eqy`` runs the proof in both builds and passes. As a check of the setup, the same eqy script run against row 11, which
 a test kills, reports the designs as different.
 
 Waiver
@@ -401,11 +405,11 @@ the outputs are still masked, so no port can show it. It is the only waiver.
 Run
 ===
 
-``make mutants`` runs every active row, three copies at a time, and prints the
+``make mutants`` runs every active row, as many copies at a time as half the cores of the machine, and prints the
 outcome of each row and then ``N passed, M failed`` for killed and surviving
 rows. It exits non-zero when an active row survives or does not build. The
 equivalent, waived and no-build rows are listed but not run. The last full run
-killed 27 of 27 active rows in 7.6 minutes of wall-clock time.
+killed 28 of 28 active rows.
 
 *********************
 Gate-level simulation
