@@ -405,9 +405,9 @@ the outputs are still masked, so no port can show it. It is the only waiver.
 Run
 ===
 
-``make mutants`` runs every active row, as many copies at a time as half the cores of the machine, and prints the
-outcome of each row and then ``N passed, M failed`` for killed and surviving
-rows. It exits non-zero when an active row survives or does not build. The
+``make mutants`` runs every active row, with half as many copies at a time as
+the machine has cores, and prints the outcome of each row and then
+``N passed, M failed`` for killed and surviving rows. It exits non-zero when an active row survives or does not build. The
 equivalent, waived and no-build rows are listed but not run. The last full run
 killed 28 of 28 active rows.
 
