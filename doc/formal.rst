@@ -17,8 +17,9 @@ Approach
 The allocation of generators and pulse banks is proved with SymbiYosys for
 kcf_alloc and for kcf_cpg. These are the invariants that simulation reaches
 least easily: a generator that is never owned twice, a peak that is never lost
-or duplicated, and a pulse bank that is never rewritten under a pulse that
-still reads it.
+or duplicated, a secondary start that never takes the reserve of free
+generators, and a pulse bank that is never rewritten under a pulse that still
+reads it.
 
 Every property is written once, in a checker module that sees only the ports
 of its unit (``kcf_alloc_props_fv``) or the start, busy and memory port
@@ -36,10 +37,11 @@ reset is asserted in the first cycle and is free afterwards, so a reset in
 mid-operation is part of every proof. The enable is free in every cycle, so
 every stall pattern is covered as well.
 
-The proofs are unbounded. SymbiYosys runs k-induction with yices at depth 3.
+The proofs are unbounded. SymbiYosys runs k-induction at depth 3, with
+bitwuzla for kcf_alloc and yices for kcf_cpg.
 The unit counters run for up to 305 enables, so the harness adds lemmas that
-tie the unit's pipeline registers, busy counters and hold slots to the
-checker's counters. The lemmas are proved together with the properties, and a
+tie the unit's pipeline registers, busy counters, hold slots and the two
+distances of m_last and m_start to the checker's counters. The lemmas are proved together with the properties, and a
 proof passes only when every assertion of both kinds holds.
 
 **********
@@ -52,7 +54,9 @@ kcf_alloc
 The properties of kcf_alloc are listed in the table below. In it B is the busy
 length and H the hold length of the build (B = 129 and H = 179 in the large
 build, B = 255 and H = 305 in the small build), and a request is counted on
-the enable that takes it from the port.
+the enable that takes it from the port. The checker classes every eligible
+peak as primary or secondary with its own copy of m_last, kept from the peak
+ports, the guarded bit and the window's guard G.
 
 =====================  ====================================================================
 Assertion              Statement
@@ -70,6 +74,12 @@ a_req_source           A request carries an eligible peak of the beat that arriv
                        threshold and detection samples unchanged.
 a_peak_count           Merged plus accepted peaks equal the eligible peaks of that beat.
 a_evt_window           The event carries the window of that beat.
+a_start_spacing        A request lies more than 4 positions after the previous request.
+a_secondary_spare      A request for a secondary peak is made only while more than 3
+                       generators are free.
+a_drop_primary         A beat with a dropped peak holds an eligible primary peak.
+a_first_primary        In the first iteration every request carries a primary peak.
+a_first_unguarded      In the first iteration no request carries a guarded peak.
 a_window_bank          The bank of the window at the input is reported busy.
 a_hold_before_req      The bank of a request was reported busy in every cycle between
                        the enable that took its peak in and the request.
@@ -107,6 +117,8 @@ Exclusive ownership           a_req_index, a_req_free, a_start_idle
 Lowest-free choice            a_req_lowest, a_drop_all_busy, a_drop_accepted
 Nothing lost or duplicated    a_req_accepted, a_req_source, a_peak_count,
                               a_evt_window
+Merging and acceptance        a_peak_count, a_start_spacing, a_secondary_spare,
+                              a_drop_primary, a_first_primary, a_first_unguarded
 Bank hold                     a_window_bank, a_hold_before_req, a_hold_kept,
                               a_read_bank, a_read_pulse, a_write_read
 Progress within a bound       a_drop_all_busy, a_hold_released, a_busy_window
@@ -116,6 +128,12 @@ A generator is free again for the first assignment B enables after its last
 one, because a_req_free forbids any earlier request and a_drop_all_busy
 forbids a drop once it counts as free. In kcf_cpg a_busy_window bounds the
 pulse at both ends.
+
+At most one peak of a beat is accepted, because the event carries one accepted
+bit and a_peak_count counts every eligible peak as accepted or merged. Two
+requests are never closer than the start guard, so a peak within 4 positions
+after a start is never started. a_first_primary and a_first_unguarded hold only
+where ITERATION = 0 and are left out of the other proofs.
 
 ***********
 Environment
@@ -161,17 +179,22 @@ Results
 *******
 
 The proof runs of ``make formal`` are listed in the table below, with their
-run times for two jobs in parallel on a shared machine. Every proof uses the
-configuration of its build, and every result holds for traces of any length.
+run times on a shared machine. Every proof uses the configuration of its
+build, and every result holds for traces of any length. The kcf_alloc runs
+are made for the first iteration (ITERATION = 0) and for the second
+(ITERATION = 1), which stands for every later one because the rules differ
+only between the first iteration and the rest.
 
-================  ================================  ====================  ======  ======
-Run               Configuration                     Mode                  Result  Time
-================  ================================  ====================  ======  ======
-kcf_alloc.large   8 generators, B = 129, H = 179    induction, depth 3    proved  46 s
-kcf_alloc.small   6 generators, B = 255, H = 305    induction, depth 3    proved  34 s
-kcf_cpg.large     8 generators, B = 129             induction, depth 3    proved  2 s
-kcf_cpg.small     6 generators, B = 255             induction, depth 3    proved  1 s
-================  ================================  ====================  ======  ======
+=======================  ==============================  =========  ==================  ======  ======
+Run                      Configuration                   ITERATION  Mode                Result  Time
+=======================  ==============================  =========  ==================  ======  ======
+kcf_alloc.large          8 generators, B = 129, H = 179  0          induction, depth 3  proved  23 s
+kcf_alloc.small          6 generators, B = 255, H = 305  0          induction, depth 3  proved  17 s
+kcf_alloc.large_second   8 generators, B = 129, H = 179  1          induction, depth 3  proved  21 s
+kcf_alloc.small_second   6 generators, B = 255, H = 305  1          induction, depth 3  proved  16 s
+kcf_cpg.large            8 generators, B = 129           none       induction, depth 3  proved  3 s
+kcf_cpg.small            6 generators, B = 255           none       induction, depth 3  proved  3 s
+=======================  ==============================  =========  ==================  ======  ======
 
 The whole target, with the cover runs of the next section and the Verilator
 and slang checks of the property modules, takes about 300 s.
@@ -182,9 +205,13 @@ Cover points
 
 Cover points show that the assumptions leave the interesting cases reachable,
 so that no property holds vacuously. They run at reduced sizes to keep the
-search short. The kcf_alloc covers use 3 generators and a pulse of 50 beats
-(B = 51, H = 101), the smallest pulse for which a hold spans at most two
-reservations. The kcf_cpg covers use 2 generators with the full pulse length
+search short. The kcf_alloc covers use a pulse of 50 beats (B = 51, H = 101),
+the smallest pulse for which a hold spans at most two reservations. The run
+kcf_alloc.cover uses 3 generators in the first iteration and holds the reuse
+and drop points, which need a trace longer than one busy period. The run
+kcf_alloc.cover_second uses 4 generators in the second iteration, the fewest
+that leave more than 3 free for a secondary start, and holds the secondary
+points. The kcf_cpg covers use 2 generators with the full pulse length
 of each build, because the generator addresses need it.
 
 The cover points are listed in the table below with the step of the trace
@@ -194,21 +221,28 @@ that reaches each of them.
 Cover point            Event                                                    Step
 =====================  =======================================================  ======
 c_request              A request on an enable                                   55
+c_merge_beside_start   A merged peak in the beat of a start                     55
 c_merge_two            Both peaks of a beat merged                              55
 c_drop                 A dropped peak                                           55
 c_both_banks_held      Holds open on both banks                                 55
 c_reuse_first_free     A generator reassigned on its first free enable          57
 c_reuse_bank_held      A generator reassigned to the other bank while its old   57
                        hold is open
+c_request              A request on an enable (kcf_alloc.cover_second)              6
+c_secondary_start      A request for a secondary peak                           6
+c_merge_beside_start   A merged peak in the beat of a start                     6
+                       (kcf_alloc.cover_second)
+c_primary_merged       A primary peak merged within 4 positions after a start   7
 c_start                A start on an enable                                     132
 c_restart_at_end       A start on the enable after the last beat of a pulse     132
 c_write_beside_pulse   A write while a pulse runs                               132
 c_all_busy             Every generator busy                                     132
 =====================  =======================================================  ======
 
-The kcf_alloc searches skip the first 55 steps and the kcf_cpg searches the
-first 132 (large) and 258 (small), because showing that a point is not
-reachable in fewer steps is far slower than reaching it. The small build
+The kcf_alloc.cover search skips the first 55 steps and the kcf_cpg searches
+the first 132 (large) and 258 (small), because showing that a point is not
+reachable in fewer steps is far slower than reaching it. The
+kcf_alloc.cover_second search runs from the first step to a depth of 16. The small build
 reaches the kcf_cpg points at step 258. The cover runs take 234 s (kcf_alloc),
 37 s (kcf_cpg, large) and 216 s (kcf_cpg, small).
 
@@ -218,9 +252,12 @@ Simulation
 
 The four property files (``kcf_alloc_props_fv.sv``, ``kcf_alloc_bind.sv``,
 ``kcf_cpg_gen_props_fv.sv`` and ``kcf_cpg_bind.sv``) compile into the
-top-level Verilator testbench after the design files. With them bound, the
+top-level Verilator testbench after the design files, where the kcf_alloc
+checker takes the ITERATION of each instance. With the checkers for the
+allocation rules above bound, the small build (``make tb_small``) passes the
 tests smoke, burst, burst_all, reuse_stall, straddle, reset_mid,
-swap_in_flight and random pass in both builds, and no property fires.
+swap_in_flight and random, and no property fires. The large build was not
+rerun with these checkers.
 
 ***********
 Limitations
@@ -228,8 +265,10 @@ Limitations
 
 The following is not proved here:
 
-* which peak of a beat is merged, that is the distance to the last accepted
-  peak against the guard, which the reference model checks in simulation,
+* that a peak the rules accept is not merged instead, that is a primary peak
+  more than 4 positions after the last start or a secondary peak of a later
+  iteration while more than 3 generators are free, which the reference model
+  checks in simulation,
 * the values of the pulse sums, the products and the rounding in kcf_cpg,
   which the reference model checks in simulation,
 * the fixed latency of kcf_excess that turns a request into a start, which

@@ -11,10 +11,11 @@ FV_BUILD_DIR ?= $(FV_ROOT)/build/formal
 FV_JOBS      ?= 2
 
 # One run per proof file and task, named file.task
-FV_RUNS := kcf_alloc.large kcf_alloc.small kcf_alloc.cover \
+FV_RUNS := kcf_alloc.large kcf_alloc.small kcf_alloc.large_second kcf_alloc.small_second \
+           kcf_alloc.cover kcf_alloc.cover_second \
            kcf_cpg.large kcf_cpg.small kcf_cpg.cover_large kcf_cpg.cover_small
 
-FV_TOOLS := sby yosys yosys-smtbmc yices-smt2 verilator slang
+FV_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla verilator slang
 
 # The package's shared constants are not all used by one unit alone
 FV_LINT  := verilator --lint-only -Wall -Wno-UNUSEDPARAM

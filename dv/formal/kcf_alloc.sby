@@ -6,7 +6,10 @@
 [tasks]
 large prove
 small prove
+large_second prove
+small_second prove
 cover
+cover_second
 
 [options]
 prove: mode prove
@@ -14,17 +17,27 @@ prove: depth 3
 cover: mode cover
 cover: depth 58
 cover: skip 55
-timeout 600
+cover_second: mode cover
+cover_second: depth 16
+prove: timeout 600
+# The reuse points at step 57 alone take several minutes on a loaded machine
+cover: timeout 1200
+cover_second: timeout 600
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+cover_second: smtbmc yices
 
 # SYNTHESIS hides the RTL's own assertions, whose implications Yosys does
 # not read. The properties come from the bound checkers instead.
 [script]
 large: read_slang -D SYNTHESIS -D FORMAL --top kcf_alloc_fv kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
 small: read_slang -D SYNTHESIS -D FORMAL -D KCF_BUILD_SMALL --top kcf_alloc_fv kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
+large_second: read_slang -D SYNTHESIS -D FORMAL --top kcf_alloc_fv -G ITERATION=1 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
+small_second: read_slang -D SYNTHESIS -D FORMAL -D KCF_BUILD_SMALL --top kcf_alloc_fv -G ITERATION=1 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
 cover: read_slang -D SYNTHESIS -D FORMAL --top kcf_alloc_fv -G GENERATORS=3 -G PULSE_BEATS=50 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
+cover_second: read_slang -D SYNTHESIS -D FORMAL --top kcf_alloc_fv -G GENERATORS=4 -G PULSE_BEATS=50 -G ITERATION=1 -G SECONDARY_COVERS=1 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
 prep -top kcf_alloc_fv
 
 [files]

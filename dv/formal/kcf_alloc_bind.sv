@@ -4,7 +4,8 @@
 // =============================================================================
 
 bind kcf_alloc kcf_alloc_props_fv #(
-    .CFG(CFG)
+    .CFG      (CFG),
+    .ITERATION(ITERATION)
 ) u_alloc_props (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -12,6 +13,7 @@ bind kcf_alloc kcf_alloc_props_fv #(
     .peak     (peak),
     .peak_win (peak_win),
     .ctx      (ctx),
+    .level_ctx(level_ctx),
     .req      (req),
     .evt      (evt),
     .bank_busy(bank_busy)

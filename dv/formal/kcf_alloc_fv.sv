@@ -4,15 +4,18 @@
 // =============================================================================
 
 module kcf_alloc_fv #(
-    parameter int unsigned GENERATORS  = kcf_pkg::KCF_CFG.generators,
-    parameter int unsigned PULSE_BEATS = kcf_pkg::KCF_CFG.pulse_beats
+    parameter int unsigned GENERATORS       = kcf_pkg::KCF_CFG.generators,
+    parameter int unsigned PULSE_BEATS      = kcf_pkg::KCF_CFG.pulse_beats,
+    parameter int unsigned ITERATION        = 0,
+    parameter bit          SECONDARY_COVERS = 1'b0
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
     input logic                                              en,
     input kcf_pkg::kcf_peak_t   [kcf_pkg::KCF_CFG.lanes-1:0] peak,
     input logic                                              peak_win,
-    input kcf_pkg::kcf_winctx_t [                       1:0] ctx
+    input kcf_pkg::kcf_winctx_t [                       1:0] ctx,
+    input kcf_pkg::kcf_levels_t [                       1:0] level_ctx
 );
 
   import kcf_pkg::*;
@@ -37,7 +40,12 @@ module kcf_alloc_fv #(
   localparam int unsigned BUSY_BEATS = gen_busy_beats(CFG);
   localparam int unsigned HOLD_BEATS = bank_hold_beats(CFG);
   localparam int unsigned AGE_W = $clog2(HOLD_BEATS + 1);
-  localparam int unsigned REC_W = 1 + POS_W + 1 + THR_W + 3 * $bits(kcf_det_iq_t);
+  localparam int unsigned REC_W = 1 + POS_W + 1 + THR_W + LEVEL_W + 3 * $bits(kcf_det_iq_t);
+  localparam int unsigned STEP = 2 * LANES;
+  localparam int unsigned DIST_W = GUARD_W + 1;
+  localparam int unsigned DIST_MAX = 2 ** DIST_W - 1;
+  localparam int unsigned GAP_W = DIST_W + 2;
+  localparam int unsigned FREE_W = $clog2(GENS + 1);
 
   typedef logic [REC_W-1:0] rec_bits_t;
 
@@ -53,7 +61,8 @@ module kcf_alloc_fv #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   kcf_alloc #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .ITERATION(ITERATION)
   ) u_alloc (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -61,6 +70,7 @@ module kcf_alloc_fv #(
       .peak     (peak),
       .peak_win (peak_win),
       .ctx      (ctx),
+      .level_ctx(level_ctx),
       .req      (req),
       .evt      (evt),
       .bank_busy(bank_busy)
@@ -165,6 +175,11 @@ module kcf_alloc_fv #(
   // Pipeline lemmas
   // ---------------------------------------------------------------------------
 
+  logic [GENS-1:0] pend_s3;
+  logic [GENS-1:0] pend_req;
+  logic [GENS-1:0] taken_s3;
+  logic [GENS-1:0] below_s3;
+
   /* verilator lint_off SYNCASYNCNET */  // reset also disables the lemmas
 
   logic [3:0][LANES-1:0] stage_eligible;
@@ -198,11 +213,37 @@ module kcf_alloc_fv #(
     end
   end
 
+  // Free generators at stages 2 and 3, and positions from the last start to
+  // position 0 of the beats at stages 3 and 2
+  function automatic logic [DIST_W-1:0] advance(logic [DIST_W-1:0] distance);
+    return (distance > DIST_W'(DIST_MAX - STEP)) ? DIST_W'(DIST_MAX) : distance + DIST_W'(STEP);
+  endfunction
+
+  logic [FREE_W-1:0] free_now;
+  logic [FREE_W-1:0] free_s3;
+  logic [DIST_W-1:0] start_s3;
+  logic [DIST_W-1:0] start_s2;
+
+  always_comb begin
+    free_now = '0;
+    free_s3  = '0;
+    for (int g = 0; g < GENS; g++) begin
+      free_now = free_now + FREE_W'(u_alloc.free_vec[g]);
+      free_s3  = free_s3 + FREE_W'(!taken_s3[g]);
+    end
+
+    start_s3 = req.valid ? DIST_W'(STEP) - DIST_W'(req.pos)
+                         : advance(u_alloc.u_alloc_props.start_dist);
+    start_s2 = u_alloc.s3_req.valid ? DIST_W'(STEP) - DIST_W'(u_alloc.s3_req.pos) : advance(start_s3);
+  end
+
   // Request fields in the order of the beat line records
   rec_bits_t s2_rec;
   rec_bits_t s3_rec;
   logic      s2_match;
   logic      s3_match;
+  logic      s2_primary;
+  logic      s3_primary;
 
   always_comb begin
     s2_rec = u_alloc.s2_peak;
@@ -211,15 +252,22 @@ module kcf_alloc_fv #(
       u_alloc.s3_req.pos,
       u_alloc.s3_req.bank,
       u_alloc.s3_req.threshold,
+      u_alloc.s3_req.level,
       u_alloc.s3_req.prev,
       u_alloc.s3_req.center,
       u_alloc.s3_req.next
     };
-    s2_match = 1'b0;
-    s3_match = 1'b0;
+    s2_match   = 1'b0;
+    s3_match   = 1'b0;
+    s2_primary = 1'b0;
+    s3_primary = 1'b0;
     for (int k = 0; k < LANES; k++) begin
       s2_match = s2_match || (stage_eligible[1][k] && stage_peak[1][k] == s2_rec);
       s3_match = s3_match || (stage_eligible[2][k] && stage_peak[2][k] == s3_rec);
+      s2_primary = s2_primary || (stage_eligible[1][k] && stage_peak[1][k] == s2_rec
+                                  && u_alloc.u_alloc_props.primary_line[1][k]);
+      s3_primary = s3_primary || (stage_eligible[2][k] && stage_peak[2][k] == s3_rec
+                                  && u_alloc.u_alloc_props.primary_line[2][k]);
     end
   end
 
@@ -239,6 +287,13 @@ module kcf_alloc_fv #(
     end
   end
 
+  for (genvar s = 1; s < 4; s++) begin : g_primary_lemma
+    l_primary_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (u_alloc.u_alloc_props.primary_line[s]
+        & (~stage_eligible[s] | u_alloc.u_alloc_props.line[s].guarded)) == '0);
+  end
+
   // Stage 1
   for (genvar k = 0; k < LANES; k++) begin : g_s1_lemma
     l_s1_eligible :
@@ -252,7 +307,17 @@ module kcf_alloc_fv #(
     assert property (@(posedge clk) disable iff (!rst_n)
       !u_alloc.s1_peak[k].eligible || (u_alloc.s1_peak[k].guard >= GUARD_W'(GUARD_MIN)
                                     && u_alloc.s1_peak[k].guard <= GUARD_W'(GUARD_MAX)));
+
+    l_s1_class :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_eligible[0][k]
+        || (u_alloc.s1_peak[k].guarded == u_alloc.u_alloc_props.line[0].guarded[k]
+         && u_alloc.s1_peak[k].guard == u_alloc.u_alloc_props.line[0].guard[k]));
   end
+
+  l_s1_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_alloc.dist_q == u_alloc.u_alloc_props.last_dist);
 
   l_s1_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -269,6 +334,18 @@ module kcf_alloc_fv #(
 
   l_s2_source :
   assert property (@(posedge clk) disable iff (!rst_n) !u_alloc.s2_accept || s2_match);
+
+  l_s2_primary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !u_alloc.s2_accept || u_alloc.s2_primary == s2_primary);
+
+  l_s2_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !u_alloc.s2_accept || u_alloc.s2_primary || free_now > FREE_W'(GEN_RESERVE));
+
+  l_s2_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !u_alloc.s2_accept || GAP_W'(start_s2) + GAP_W'(u_alloc.s2_peak.pos) > GAP_W'(START_GUARD));
 
   // Stage 3
   l_s3_count :
@@ -289,6 +366,29 @@ module kcf_alloc_fv #(
   l_s3_source :
   assert property (@(posedge clk) disable iff (!rst_n) !u_alloc.s3_req.valid || s3_match);
 
+  l_s3_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !u_alloc.s3_req.valid || s3_primary || free_s3 > FREE_W'(GEN_RESERVE));
+
+  l_s3_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !u_alloc.s3_req.valid || GAP_W'(start_s3) + GAP_W'(u_alloc.s3_req.pos) > GAP_W'(START_GUARD));
+
+  l_s3_drop_primary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !u_alloc.s3_evt.dropped || (stage_eligible[2] & u_alloc.u_alloc_props.primary_line[2]) != '0);
+
+  l_start_dist :
+  assert property (@(posedge clk) disable iff (!rst_n) u_alloc.start_dist_q == advance(start_s2));
+
+  if (ITERATION == 0) begin : g_first_lemma
+    l_s2_first :
+    assert property (@(posedge clk) disable iff (!rst_n) !u_alloc.s2_accept || u_alloc.s2_primary);
+
+    l_s3_first :
+    assert property (@(posedge clk) disable iff (!rst_n) !u_alloc.s3_req.valid || s3_primary);
+  end
+
   if (GENS < 2 ** GEN_IDX_W) begin : g_index_lemma
     l_s3_index :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -298,11 +398,6 @@ module kcf_alloc_fv #(
   // ---------------------------------------------------------------------------
   // Counter and hold lemmas
   // ---------------------------------------------------------------------------
-
-  logic [GENS-1:0] pend_s3;
-  logic [GENS-1:0] pend_req;
-  logic [GENS-1:0] taken_s3;
-  logic [GENS-1:0] below_s3;
 
   always_comb begin
     below_s3 = (GENS'(1) << u_alloc.s3_req.gen) - GENS'(1);
@@ -477,23 +572,45 @@ module kcf_alloc_fv #(
     end
   end
 
+  logic start_out;
+  logic merge_out;
+
+  assign start_out = req.valid && evt.accepted && !evt.dropped;
+  assign merge_out = evt.merged != 2'd0;
+
   c_request :
   cover property (@(posedge clk) disable iff (!rst_n) en && req.valid);
 
-  c_merge_two :
-  cover property (@(posedge clk) disable iff (!rst_n) en && evt.merged == 2'd2);
+  c_merge_beside_start :
+  cover property (@(posedge clk) disable iff (!rst_n) en && start_out && merge_out);
 
-  c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) en && evt.dropped);
+  // The reuse covers need a trace longer than a busy period, the secondary
+  // ones a later iteration, so each cover run takes one of the two sets
+  if (SECONDARY_COVERS) begin : g_secondary_cover
+    c_secondary_start :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      en && req.valid && !u_alloc.u_alloc_props.req_primary);
 
-  c_reuse_first_free :
-  cover property (@(posedge clk) disable iff (!rst_n) en && reuse_first_free);
+    c_primary_merged :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      en && (u_alloc.u_alloc_props.line[ALLOC_LAT-1].eligible
+          & u_alloc.u_alloc_props.primary_line[ALLOC_LAT-1]) != '0 && !evt.accepted);
+  end else begin : g_allocation_cover
+    c_merge_two :
+    cover property (@(posedge clk) disable iff (!rst_n) en && evt.merged == 2'd2);
 
-  c_reuse_bank_held :
-  cover property (@(posedge clk) disable iff (!rst_n) en && reuse_bank_held);
+    c_drop :
+    cover property (@(posedge clk) disable iff (!rst_n) en && evt.dropped);
 
-  c_both_banks_held :
-  cover property (@(posedge clk) disable iff (!rst_n) u_alloc.u_alloc_props.hold_open == 2'b11);
+    c_reuse_first_free :
+    cover property (@(posedge clk) disable iff (!rst_n) en && reuse_first_free);
+
+    c_reuse_bank_held :
+    cover property (@(posedge clk) disable iff (!rst_n) en && reuse_bank_held);
+
+    c_both_banks_held :
+    cover property (@(posedge clk) disable iff (!rst_n) u_alloc.u_alloc_props.hold_open == 2'b11);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -4,7 +4,8 @@
 // =============================================================================
 
 module kcf_alloc_props_fv #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG       = kcf_pkg::KCF_CFG,
+    parameter int unsigned       ITERATION = 0
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -12,6 +13,7 @@ module kcf_alloc_props_fv #(
     input kcf_pkg::kcf_peak_t       [CFG.lanes-1:0] peak,
     input logic                                     peak_win,
     input kcf_pkg::kcf_winctx_t     [          1:0] ctx,
+    input kcf_pkg::kcf_levels_t     [          1:0] level_ctx,
     input kcf_pkg::kcf_excess_req_t                 req,
     input kcf_pkg::kcf_peak_evt_t                   evt,
     input logic                     [          1:0] bank_busy
@@ -30,6 +32,11 @@ module kcf_alloc_props_fv #(
   localparam int unsigned SINCE_W = $clog2(BUSY_BEATS + 1);
   localparam int unsigned HOLD_W = $clog2(HOLD_BEATS);
   localparam int unsigned SAMPLES_W = 3 * $bits(kcf_det_iq_t);
+  localparam int unsigned STEP = 2 * LANES;
+  localparam int unsigned DIST_W = GUARD_W + 1;
+  localparam int unsigned DIST_MAX = 2 ** DIST_W - 1;
+  localparam int unsigned GAP_W = DIST_W + 2;
+  localparam int unsigned FREE_W = $clog2(GENS + 1);
 
   // A request is taken two enables after its assignment, so that much of
   // the hold has passed when the checker first counts it
@@ -40,11 +47,14 @@ module kcf_alloc_props_fv #(
     logic [POS_W-1:0]     pos;
     logic                 bank;
     logic [THR_W-1:0]     threshold;
+    logic [LEVEL_W-1:0]   level;
     logic [SAMPLES_W-1:0] samples;
   } peak_rec_t;
 
   typedef struct packed {
     logic [LANES-1:0] eligible;
+    logic [LANES-1:0] guarded;
+    logic [LANES-1:0][GUARD_W-1:0] guard;
     peak_rec_t [LANES-1:0] peak;
     logic win;
     logic bank_valid;
@@ -63,10 +73,13 @@ module kcf_alloc_props_fv #(
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       in_rec.eligible[k] = peak[k].valid && ctx[peak[k].win].enable && ctx[peak[k].win].bank_valid;
+      in_rec.guarded[k] = peak[k].guarded;
+      in_rec.guard[k] = ctx[peak[k].win].guard;
       in_rec.peak[k].win = peak[k].win;
       in_rec.peak[k].pos = peak[k].pos;
       in_rec.peak[k].bank = ctx[peak[k].win].bank;
       in_rec.peak[k].threshold = ctx[peak[k].win].threshold;
+      in_rec.peak[k].level = level_ctx[peak[k].win][ITERATION];
       in_rec.peak[k].samples = {peak[k].prev, peak[k].center, peak[k].next};
     end
 
@@ -84,6 +97,64 @@ module kcf_alloc_props_fv #(
   end
 
   // ---------------------------------------------------------------------------
+  // Primary peaks
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [DIST_W-1:0] advance(logic [DIST_W-1:0] distance);
+    return (distance > DIST_W'(DIST_MAX - STEP)) ? DIST_W'(DIST_MAX) : distance + DIST_W'(STEP);
+  endfunction
+
+  // Positions from m_last to position 0 of the first line entry, saturated
+  // where m_last is not valid. Peaks are classed one enable after the input,
+  // in step with the unit.
+  logic [   DIST_W-1:0]                 last_dist;
+  logic [   DIST_W-1:0]                 last_next;
+  logic [    GAP_W-1:0]                 last_gap;
+  logic [    LANES-1:0]                 primary_now;
+  logic [ALLOC_LAT-1:1][     LANES-1:0] primary_line;
+
+  // After a primary peak the gap wraps below zero, and its sum with any later
+  // position of the beat is positive again
+  always_comb begin
+    last_gap  = GAP_W'(last_dist);
+    last_next = advance(last_dist);
+
+    for (int k = 0; k < LANES; k++) begin
+      primary_now[k] = line[0].eligible[k] && !line[0].guarded[k]
+                    && last_gap + GAP_W'(line[0].peak[k].pos) > GAP_W'(line[0].guard[k]);
+      if (primary_now[k]) begin
+        last_gap  = -GAP_W'(line[0].peak[k].pos);
+        last_next = DIST_W'(STEP) - DIST_W'(line[0].peak[k].pos);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_dist    <= DIST_W'(DIST_MAX);
+      primary_line <= '0;
+    end else if (en) begin
+      last_dist    <= last_next;
+      primary_line <= {primary_line[ALLOC_LAT-2:1], primary_now};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Starts seen from the requests
+  // ---------------------------------------------------------------------------
+
+  // Positions from the last request to position 0 of the beat on the outputs
+  logic [DIST_W-1:0] start_dist;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_dist <= DIST_W'(DIST_MAX);
+    end else if (en) begin
+      start_dist <= req.valid ? DIST_W'(STEP) - DIST_W'(req.pos) : advance(start_dist);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Generator reservations seen from the requests
   // ---------------------------------------------------------------------------
 
@@ -92,6 +163,7 @@ module kcf_alloc_props_fv #(
   logic [GENS-1:0][SINCE_W-1:0] since_req;
   logic [GENS-1:0]              free_mask;
   logic [GENS-1:0]              lower_mask;
+  logic [FREE_W-1:0]            free_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,9 +182,11 @@ module kcf_alloc_props_fv #(
   end
 
   always_comb begin
+    free_count = '0;
     for (int g = 0; g < GENS; g++) begin
       free_mask[g]  = (since_req[g] == SINCE_W'(BUSY_BEATS));
       lower_mask[g] = (GEN_IDX_W'(g) < req.gen);
+      free_count    = free_count + FREE_W'(free_mask[g]);
     end
   end
 
@@ -200,6 +274,8 @@ module kcf_alloc_props_fv #(
 
   peak_rec_t             req_rec;
   logic      [LANES-1:0] req_match;
+  logic                  req_primary;
+  logic                  req_guarded;
   logic      [      2:0] eligible_count;
   logic      [      2:0] event_count;
 
@@ -208,6 +284,7 @@ module kcf_alloc_props_fv #(
     req_rec.pos       = req.pos;
     req_rec.bank      = req.bank;
     req_rec.threshold = req.threshold;
+    req_rec.level     = req.level;
     req_rec.samples   = {req.prev, req.center, req.next};
 
     eligible_count    = '0;
@@ -217,6 +294,8 @@ module kcf_alloc_props_fv #(
     end
 
     event_count = 3'(evt.merged) + 3'(evt.accepted);
+    req_primary = (req_match & primary_line[ALLOC_LAT-1]) != '0;
+    req_guarded = (req_match & line[ALLOC_LAT-1].guarded) != '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -254,6 +333,27 @@ module kcf_alloc_props_fv #(
 
   a_evt_window :
   assert property (@(posedge clk) disable iff (!rst_n) evt.win == line[ALLOC_LAT-1].win);
+
+  // Merging and secondary starts
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !req.valid || GAP_W'(start_dist) + GAP_W'(req.pos) > GAP_W'(START_GUARD));
+
+  a_secondary_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !req.valid || req_primary || free_count > FREE_W'(GEN_RESERVE));
+
+  a_drop_primary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !evt.dropped || (line[ALLOC_LAT-1].eligible & primary_line[ALLOC_LAT-1]) != '0);
+
+  if (ITERATION == 0) begin : g_first
+    a_first_primary :
+    assert property (@(posedge clk) disable iff (!rst_n) !req.valid || req_primary);
+
+    a_first_unguarded :
+    assert property (@(posedge clk) disable iff (!rst_n) !req.valid || !req_guarded);
+  end
 
   // Bank holds
   a_window_bank :
