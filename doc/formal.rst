@@ -197,7 +197,8 @@ kcf_cpg.small            6 generators, B = 255           none       induction, d
 =======================  ==============================  =========  ==================  ======  ======
 
 The whole target, with the cover runs of the next section and the Verilator
-and slang checks of the property modules, takes about 300 s.
+and slang checks of the property modules, took 640 s with two jobs in
+parallel on a heavily loaded machine. Every run passed.
 
 ************
 Cover points
@@ -243,8 +244,11 @@ The kcf_alloc.cover search skips the first 55 steps and the kcf_cpg searches
 the first 132 (large) and 258 (small), because showing that a point is not
 reachable in fewer steps is far slower than reaching it. The
 kcf_alloc.cover_second search runs from the first step to a depth of 16. The small build
-reaches the kcf_cpg points at step 258. The cover runs take 234 s (kcf_alloc),
-37 s (kcf_cpg, large) and 216 s (kcf_cpg, small).
+reaches the kcf_cpg points at step 258. In the run above the cover runs took
+596 s (kcf_alloc.cover), 5 s (kcf_alloc.cover_second), 54 s (kcf_cpg, large)
+and 412 s (kcf_cpg, small). The kcf_alloc.cover run has a limit of 1200 s
+instead of 600 s, because its two reuse points alone can take several minutes
+on a loaded machine.
 
 **********
 Simulation
