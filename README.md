@@ -141,7 +141,8 @@ table below. The flow and every run are described in the synthesis document.
 | kcf_excess, large | current, with the squared-correction output since removed | 66,137 | 8,824 um2 | +579.2 ps | `make synth-unit-kcf_excess` |
 | kcf_cpg, large | current | 121,206 | 26,777 um2 | +492.4 ps | `make synth-unit-kcf_cpg` |
 | kcf_ctrl, large | current | 75,148 | 12,515 um2 | +121.5 ps | `make synth-unit-kcf_ctrl` |
-| kcf_regs, large | current | 18,722 | 2,583 um2 | +601.1 ps | `make synth-unit-kcf_regs` |
+| kcf_regs, large | current | 19,243 | 2,659 um2 | +579.1 ps | `make synth-unit-kcf_regs` |
+| kcf_ctrl, large, ripple-carry adders | current | 74,042 | 12,374 um2 | +59.9 ps | `make synth-unit-kcf_ctrl SYN_CARRY=ripple` |
 
 Layout with the OpenROAD flow (`make pnr`, unit by unit, corners WC and BC)
 has finished for the units in the table below. Slack is in ps.
@@ -172,7 +173,6 @@ Verification figures, each from the make target named:
 | PAPR of the small build on mixed widths and at the band edges | With channels of 20 to 100 MHz across the band the 1e-4 point is 7.38 dB with one dropped peak, and with two channels at the band edges it is 7.48 dB, against 7.3 dB. A double-precision run with the exact peak height still gave 7.32 dB for the edge pair, so two iterations of six generators with 2x detection do not reach these sets. The large build meets both. papr_mixed and papr_edges run and are listed for the small build in `dv/known_failures.txt`. |
 | Dropped peaks in the small build | The no-drop condition of the PAPR target holds on the test seeds, but on 16 other seeds of the band-filling set 3 runs dropped a peak (0.19 drops per run), because the small build has six generators per iteration and a guard of 64. |
 | Synthesis of the whole block | `make synth` of the large build was not completed on this RTL. A run was stopped by the machine running out of memory after 1 h 49 min. The small build was synthesized whole before the peak-rule and estimator changes, and the changed units were synthesized alone. |
-| Ripple-carry check | RIPPLE |
 | Layout | `make pnr` has not passed. kcf_cancel and kcf_regs were stopped in detailed routing when the machine ran out of memory, with positive setup and hold slack after global routing. kcf_excess has 76,641 cells even in the small build and must be split into its submodules. kcf_cpg_gen, kcf_detect, kcf_synth and kcf_fair have not finished a run. |
 | Gate-level simulation | The small netlist leaves reset with every control output known (`make gate-x`), on the netlist of the RTL before the peak-rule and estimator changes. The top-level test on the netlist (`make gate-sim`) did not finish its Verilator build. The reset check of the large netlist was not run, because no large netlist was completed. |
 | Size of the weight-loop controller | kcf_fair_loop has about 646 lines of logic, over the 600 at which a module is split. |
