@@ -237,23 +237,25 @@ drove all 96 pulse memories. Every path with logic met timing, with at least
 Units
 =====
 
-The results of ``make synth-units`` are given in the table below. The rows of
-``kcf_cpg``, ``kcf_ctrl`` and ``kcf_regs`` were measured on the RTL with one
-pulse write register per generator and the split counters. The other rows come
-from the run before these changes, which altered only the port types of those
-units. The wall times of the new rows were measured on a shared, heavily
-loaded machine and are not comparable with the others.
+The results of the unit runs (``make synth-unit-<unit>``) on the current RTL
+are given in the table below. The rows of ``kcf_detect``, ``kcf_alloc`` and
+``kcf_excess`` were measured before the squared-correction output of
+``kcf_excess`` was removed and before the units took their transfer types as
+parameters, and ``kcf_cancel`` before the pulse write and counter changes.
+None of these changes alters their logic, apart from the removed output. The
+wall times were measured on a shared, heavily loaded machine and are not
+comparable with one another.
 
 =============  =========  ===========  ======  ==============  ==========
 Unit           Cells      Area (um2)   Macros  Worst slack     Wall time
 =============  =========  ===========  ======  ==============  ==========
-kcf_detect     122,899    17,185       0       333.7 ps        5 min 26 s
-kcf_alloc      4,084      625          0       762.3 ps        3 s
-kcf_excess     64,998     8,683        0       583.2 ps        6 min 24 s
+kcf_detect     123,534    17,238       0       334.2 ps        19 min 25 s
+kcf_alloc      4,704      707          0       738.9 ps        10 s
+kcf_excess     66,137     8,824        0       579.2 ps        24 min 15 s
 kcf_cpg        121,206    26,777       32      492.4 ps        46 min 45 s
 kcf_cancel     4,157      1,183        2       775.2 ps        4 s
-kcf_ctrl       68,293     11,553       8       78.6 ps         8 min 56 s
-kcf_regs       18,722     2,583        0       601.1 ps        1 min 9 s
+kcf_ctrl       75,148     12,515       8       121.5 ps        13 min 3 s
+kcf_regs       19,243     2,659        0       579.1 ps        34 s
 =============  =========  ===========  ======  ==============  ==========
 
 Every iteration holds one ``kcf_detect``, ``kcf_alloc``, ``kcf_excess``,
@@ -261,26 +263,27 @@ Every iteration holds one ``kcf_detect``, ``kcf_alloc``, ``kcf_excess``,
 build. The worst paths of ``kcf_ctrl`` and ``kcf_regs`` start at input ports,
 so they carry the block input delay of 500 ps. In ``kcf_cpg`` every generator
 keeps its own 43 write flops, and no write path is among the ten worst
-stages.
+stages. The delay line of the injected-energy measurement sits in
+``kcf_fair_tap`` beside the output slice, outside every unit run.
 
 Ripple carries
 ==============
 
-The results of ``make synth-unit-kcf_regs synth-unit-kcf_ctrl SYN_CARRY=ripple
-SYN_UNIT_OUT=build/syn/units-ripple/large`` are given in the table below.
+The result of ``make synth-unit-kcf_ctrl SYN_CARRY=ripple
+SYN_UNIT_OUT=build/syn/units-ripple/large`` is given in the table below,
+together with the earlier run of ``kcf_regs`` with ripple carries.
 
 =============  =========  ===========  ==============  ==================
 Unit           Cells      Area (um2)   Worst slack     Failing endpoints
 =============  =========  ===========  ==============  ==================
-kcf_ctrl       66,109     11,333       -172.6 ps       96
+kcf_ctrl       74,042     12,374       59.9 ps         0
 kcf_regs       17,589     2,484        558.0 ps        0
 =============  =========  ===========  ==============  ==================
 
-Every failing endpoint of ``kcf_ctrl`` is a bit of the 48-bit accumulator
-``sum_q`` of ``kcf_fair``, whose carry chain of 43 cells arrives at 2173 ps.
-The next stage has 32.9 ps of slack and starts at an input port. The split
-counters and accumulators of ``kcf_stats`` and ``kcf_synth_dp`` meet timing
-with ripple carries.
+The worst path of ``kcf_ctrl`` with ripple carries runs from the sine register
+to the imaginary product of the pulse synthesis datapath. The accumulators of
+``kcf_fair``, ``kcf_stats`` and ``kcf_synth_dp`` are kept in parts of at most
+24 bits and meet timing with ripple carries.
 
 ****************
 What Was Not Run
