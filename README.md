@@ -130,8 +130,11 @@ verification plan has both tables, `make papr_study` and the harness's
 the 16 small-build runs drop a peak. The default seed of papr_full is one of
 the tuning seeds.
 
-Synthesis in ASAP7 (RVT, slow corner, before placement) is summarized in the
-table below. The flow and every run are described in the synthesis document.
+Synthesis in ASAP7 (RVT, slow corner, before placement, 2.034 ns) is
+summarized in the table below. The flow and every run are described in the
+synthesis document. A unit run gives the unit's ports the block's input and
+output delays, so the worst paths of kcf_ctrl and kcf_regs, which start at
+input ports, carry 500 ps of input delay.
 
 | Run | RTL | Cells | Area | Worst setup slack | Make target |
 |---|---|---|---|---|---|
@@ -144,8 +147,10 @@ table below. The flow and every run are described in the synthesis document.
 | kcf_regs, large | current | 19,243 | 2,659 um2 | +579.1 ps | `make synth-unit-kcf_regs` |
 | kcf_ctrl, large, ripple-carry adders | current | 74,042 | 12,374 um2 | +59.9 ps | `make synth-unit-kcf_ctrl SYN_CARRY=ripple` |
 
-Layout with the OpenROAD flow (`make pnr`, unit by unit, corners WC and BC)
-has finished for the units in the table below. Slack is in ps.
+Layout with the OpenROAD flow (`make pnr`, unit by unit from one config and
+SDC, corners WC and BC, every net routed) has finished for the two units in
+the table below, on RTL whose logic is unchanged in these units. Slack is in
+ps, and `make pnr-report` prints the table.
 
 | Unit | Build | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC |
 |---|---|---|---|---|---|---|---|---|---|
