@@ -149,8 +149,9 @@ input ports, carry 500 ps of input delay.
 
 Layout with the OpenROAD flow (`make pnr`, unit by unit from one config and
 SDC, corners WC and BC, every net routed) has finished for the two units in
-the table below, on RTL whose logic is unchanged in these units. Slack is in
-ps, and `make pnr-report` prints the table.
+the table below. kcf_cpg_sum is unchanged since its run, while kcf_alloc was
+laid out before the secondary-peak rules were added to it. Slack is in ps,
+and `make pnr-report` prints the table.
 
 | Unit | Build | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC |
 |---|---|---|---|---|---|---|---|---|---|
