@@ -73,11 +73,11 @@ small build defines `KCF_BUILD_SMALL` (file lists `rtl/kcf_large.f` and
 | Folder  | Content                                                          |
 |---------|------------------------------------------------------------------|
 | rtl/    | RTL and the file lists of the two builds                         |
-| dv/     | Reference models, top-level testbench, unit testbenches, formal  |
+| dv/     | Models, top-level and unit testbenches, formal, gate-level       |
 | doc/    | Interface specification, design, verification plan, review      |
-| syn/    | ASAP7 synthesis and timing scripts                               |
+| syn/    | ASAP7 synthesis, timing and layout scripts                       |
 | sw/     | C register header                                                |
-| scripts/| Constant-table generators and the mutant script                  |
+| scripts/| Constant-table generators, mutant script, layout report reader   |
 
 ## Test command
 
@@ -94,11 +94,14 @@ testbenches are built, so that ccache serves them every object that their
 change does not reach. Job counts follow `nproc`. The script installs GNU
 make, g++, Python 3, ccache and the other Debian packages that it calls with
 apt-get when they are missing. Verilator 5, slang, Yosys with read_slang,
-SymbiYosys, eqy and Yices come with the machine image, and a missing one
-fails the run. Python with SciPy is needed only to regenerate the
-committed prototype files (`dv/tests/cases/gen_prototypes.py`). `make synth`
-runs the ASAP7 synthesis outside CI and needs OpenSTA and the OpenROAD flow's
-ASAP7 platform in `$FLOW_HOME`.
+SymbiYosys, eqy, Yices and Bitwuzla come with the machine image, and a
+missing one fails the run. Python with SciPy is needed only to regenerate the
+committed prototype files (`dv/tests/cases/gen_prototypes.py`). Four
+targets run outside CI and need the OpenROAD flow's ASAP7 platform in
+`$FLOW_HOME`: `make synth` and `make synth-unit-<unit>` (Yosys and OpenSTA),
+`make pnr` (the OpenROAD flow unit by unit), `make gate-x` (the small netlist
+from unknown state in Icarus 13) and `make gate-sim` (a top-level test on the
+small netlist in Verilator).
 
 ## Measured results
 
