@@ -85,45 +85,50 @@ Results
 *******
 
 The figures per module are given in the table below. They were measured
-with ``make coverage`` on every top-level test that passes in both builds (24
-in each) and with the unit testbenches of detection, correction, the control
-cluster and the weight loop. The known failures (fairness and papr_full) did
-not contribute. The run took 673 s from clean.
+with ``make coverage`` on every top-level test that passes (29 in the large
+build and 27 in the small) and with the unit testbenches of detection,
+correction, the control cluster and the weight loop. The known failures
+(fairness in both builds, papr_mixed and papr_edges in the small build) did
+not contribute. The run took 246 s from clean on an otherwise idle machine.
 
 ================  =====================  ===================
 Module            Lines                  Branches
 ================  =====================  ===================
-kcf_alloc         62/62 (100%)           36/36 (100%)
+kcf_alloc         94/94 (100%)           39/40 (97.5%)
 kcf_axis_slice    8/8 (100%)             8/8 (100%)
 kcf_cancel        67/67 (100%)           16/16 (100%)
-kcf_cpg           1/1 (100%)             2/2 (100%)
+kcf_cpg           6/6 (100%)             2/2 (100%)
 kcf_cpg_gen       70/70 (100%)           34/34 (100%)
 kcf_cpg_sum       5/5 (100%)             2/2 (100%)
 kcf_ctrl          5/5 (100%)             2/2 (100%)
 kcf_delay         17/17 (100%)           32/32 (100%)
-kcf_detect        73/73 (100%)           20/20 (100%)
-kcf_detect_guard  18/18 (100%)           6/6 (100%)
-kcf_excess        52/54 (96.3%)          41/42 (97.6%)
+kcf_detect        74/74 (100%)           20/20 (100%)
+kcf_detect_guard  19/19 (100%)           6/6 (100%)
+kcf_excess        48/50 (96.0%)          37/38 (97.4%)
 kcf_excess_mul    4/4 (100%)             4/4 (100%)
-kcf_fair          55/57 (96.5%)          60/62 (96.8%)
+kcf_fair          41/41 (100%)           47/48 (97.9%)
+kcf_fair_acc      15/15 (100%)           10/10 (100%)
 kcf_fair_div      23/23 (100%)           12/12 (100%)
 kcf_fair_log      24/24 (100%)           10/10 (100%)
-kcf_fair_loop     252/259 (97.3%)        64/66 (97.0%)
+kcf_fair_loop     241/248 (97.2%)        62/64 (96.9%)
 kcf_fair_math     107/107 (100%)         34/34 (100%)
+kcf_fair_operand  35/35 (100%)           10/10 (100%)
+kcf_fair_split    11/11 (100%)           18/18 (100%)
+kcf_fair_tap      18/18 (100%)           10/10 (100%)
 kcf_halfband      43/43 (100%)           15/15 (100%)
 kcf_iteration     3/3 (100%)             2/2 (100%)
 kcf_ram_1p        1/1 (100%)             4/4 (100%)
 kcf_ram_1r1w      2/2 (100%)             4/4 (100%)
 kcf_recip         13/13 (100%)           10/10 (100%)
-kcf_regs          159/159 (100%)         52/52 (100%)
+kcf_regs          171/174 (98.3%)        60/62 (96.8%)
 kcf_rsqrt         13/13 (100%)           12/12 (100%)
 kcf_rst_sync      1/1 (100%)             2/2 (100%)
-kcf_stats         64/64 (100%)           11/12 (91.7%)
+kcf_stats         83/83 (100%)           11/12 (91.7%)
 kcf_synth         60/60 (100%)           34/34 (100%)
-kcf_synth_dp      91/93 (97.8%)          23/24 (95.8%)
+kcf_synth_dp      108/110 (98.2%)        23/24 (95.8%)
 kcf_top           6/6 (100%)             4/4 (100%)
-kcf_window        46/46 (100%)           14/14 (100%)
-All               1345/1358 (99.0%)      570/577 (98.8%)
+kcf_window        51/51 (100%)           14/14 (100%)
+All               1487/1501 (99.1%)      610/619 (98.5%)
 ================  =====================  ===================
 
 **********
@@ -202,25 +207,15 @@ kcf_fair_loop, limits of the EVM estimate        An EVM estimate outside the Q8.
 kcf_fair_loop, limits of the controller error    A move about the midpoint beyond 2^22 in the
                                                  units of the controller, that is carriers
                                                  whose EVM-to-budget ratios lie very far apart.
-kcf_fair_loop, placement without a known weight  A commit in which a carrier enabled in both
-                                                 tables has a budget of zero or a slot of zero
-                                                 energy in either table.
-kcf_regs, waiting arm of the prototype access    An APB read or write of PROTO_DATA while a
-                                                 build fetches prototypes, that is within the
-                                                 first few hundred cycles after CTRL.COMMIT is
-                                                 written.
+kcf_alloc, saturating arm of ``advance``         Not analysed yet. The arm holds a distance
+                                                 at its limit once no peak has been accepted
+                                                 or started for that long.
+kcf_regs, reset values of the levels             The function that forms the DP_LEVEL reset
+                                                 values runs only at elaboration. It is a
+                                                 candidate for an exclusion.
 kcf_stats, saturation of a total                 A total register reaching 2^32 - 1. This takes
                                                  about 2^32 events and is out of reach of
                                                  simulation.
-kcf_synth, abandoned pass                        A window start while a build is past its
-                                                 weights, in the bank wait, the pulse pass or
-                                                 the drain, for example a marker a few hundred
-                                                 cycles after a commit once its normalization
-                                                 has finished.
-kcf_synth, bank wait                             A build whose target bank is still held, for
-                                                 example a commit right after a window start
-                                                 while pulses of the previous window are in
-                                                 flight under backpressure.
 ===============================================  ==============================================
 
 ************
@@ -235,32 +230,41 @@ the count is that of the least frequent one.
 ==================================================  =============================  =====  =========================
 Cover point                                         Statements                     Hits   Reached by
 ==================================================  =============================  =====  =========================
-Qualified peak in each detection position           ``c_peak_position_0`` to       17408  unit_detect and every
+Qualified peak in each detection position           ``c_peak_position_0`` to       38241  unit_detect and every
                                                     ``c_peak_position_3``                 top-level test
-Peak qualified only by the parabolic height         ``c_peak_parabola_only``       10700  unit_detect, random and
+Peak qualified only by the parabolic height         ``c_peak_parabola_only``       22018  unit_detect, random and
                                                                                           others
-Two peaks closer than the guard across a lane edge  ``c_guard_pair_lane_edge``     6666   unit_detect, straddle and
+Two peaks closer than the guard across a lane edge  ``c_guard_pair_lane_edge``     37339  unit_detect, straddle and
                                                                                           others (large build)
-Two peaks closer than the guard across a beat edge  ``c_guard_pair_beat_edge``     29233  unit_detect, straddle and
+Two peaks closer than the guard across a beat edge  ``c_guard_pair_beat_edge``     105624  unit_detect, straddle and
                                                                                           others
-Merged peak                                         ``c_merged_peak``              6941   random, burst and others
-Dropped peak with every generator busy              ``c_dropped_peak``             6000   burst, burst_all and
+Merged peak                                         ``c_merged_peak``              50896  random, burst and others
+Secondary peak started                              ``c_secondary_start``          5022   papr_full, papr_mixed and
                                                                                           others
-Generator reused on the first free beat             ``c_reuse_first_free``         619    burst, reuse_stall and
+Secondary peak merged in a later iteration          ``c_secondary_merged``         6296   papr_full, papr_mixed and
                                                                                           others
-Start in each lane and phase                        ``c_start_lane_0_phase_0`` to  4477   random and others
+Dropped peak with every generator busy              ``c_dropped_peak``             11027  burst, burst_all and
+                                                                                          others
+Generator reused on the first free beat             ``c_reuse_first_free``         1148   burst, reuse_stall and
+                                                                                          others
+Start in each lane and phase                        ``c_start_lane_0_phase_0`` to  13932  random and others
                                                     ``c_start_lane_1_phase_1``
-Saturation in cancellation                          ``c_saturation``               1854   full_scale
-Window start with a complete pulse                  ``c_start_with_pulse``         95     smoke, swap_in_flight and
+Saturation in cancellation                          ``c_saturation``               1952   full_scale
+Saturation counted in the injected energy           ``c_saturation_injected``      573    full_scale, burst and
                                                                                           others
-Window start with a build in progress               ``c_start_while_building``     2      latency_all
-Commit with no enabled carrier                      ``c_commit_empty_table``       6      regs, empty_commit
-Marker inside the minimum window                    ``c_short_window_marker``      2      regs
+Marker inside a measured window                     ``c_marker_measured_window``   10     unit_synth
+Window after a swap split by the new bank record    ``c_swap_window_end``          136    fair_estimate, fairness
+                                                                                          and others
+Window start with a complete pulse                  ``c_start_with_pulse``         351    smoke, swap_in_flight and
+                                                                                          others
+Window start with a build in progress               ``c_start_while_building``     10     latency_all
+Commit with no enabled carrier                      ``c_commit_empty_table``       10     regs, empty_commit
+Marker inside the minimum window                    ``c_short_window_marker``      12     regs
 Shadow write while a commit is pending              ``c_shadow_write_pending``     4      regs
-Prototype write to a slot in use                    ``c_proto_write_in_use``       4      regs
-Backpressure for more than one pulse length         ``c_long_backpressure``        41793  swap_in_flight, latency,
+Prototype write to a slot in use                    ``c_proto_write_in_use``       14     regs
+Backpressure for more than one pulse length         ``c_long_backpressure``        48671  swap_in_flight, latency,
                                                                                           latency_all, reuse_stall
-Reset with pulses running and a build in progress   ``c_reset_in_operation``       2      reset_mid
+Reset with pulses running and a build in progress   ``c_reset_in_operation``       1      reset_mid
 ==================================================  =============================  =====  =========================
 
 Every cover point was hit. The window start with a build in progress is

@@ -115,8 +115,8 @@ Dropped peak with every generator busy               burst
 Generator reused on the first free beat              burst
 Start in each lane and phase                         random
 Saturation in cancellation                           full_scale
-Saturation counted in the injected energy            injected_saturation (model)
-Marker inside a measured window                      injected_saturation (model)
+Saturation counted in the injected energy            full_scale
+Marker inside a measured window                      unit_synth
 Window after a swap split by the new bank record     fair_estimate, fairness
 Window start with a complete pulse                   smoke, swap_in_flight
 Window start with a build in progress                swap_in_flight

@@ -144,7 +144,9 @@ module kcf_cover_alloc #(
     input logic [               1:0]             merged_count,
     input logic                                  dropped,
     input logic [CFG.generators-1:0]             grant,
-    input logic [CFG.generators-1:0][BUSY_W-1:0] busy_count
+    input logic [CFG.generators-1:0][BUSY_W-1:0] busy_count,
+    input logic                                  secondary_start,
+    input logic                                  secondary_merged
 );
 
   localparam int unsigned GENS = CFG.generators;
@@ -170,6 +172,13 @@ module kcf_cover_alloc #(
 
   c_reuse_first_free :
   cover property (@(posedge clk) disable iff (!rst_n) en && (grant & first_free_q) != '0);
+
+  c_secondary_start :
+  cover property (@(posedge clk) disable iff (!rst_n) en && secondary_start);
+
+  // A beat whose merged peaks moved no m_last merged secondary peaks only
+  c_secondary_merged :
+  cover property (@(posedge clk) disable iff (!rst_n) en && secondary_merged);
 endmodule
 
 // -----------------------------------------------------------------------------
@@ -248,8 +257,20 @@ module kcf_cover_window (
     input logic window_take,
     input logic building,
     input logic commit_apply,
-    input logic evt_short_window
+    input logic evt_short_window,
+    input logic bank_valid
 );
+
+  // Set by a commit that takes the new bank, until the end of that window
+  logic swapped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swapped_q <= 1'b0;
+    end else if (window_start) begin
+      swapped_q <= commit_apply && window_take;
+    end
+  end
 
   c_start_with_pulse :
   cover property (@(posedge clk) disable iff (!rst_n) window_take);
@@ -262,6 +283,50 @@ module kcf_cover_window (
 
   c_short_window_marker :
   cover property (@(posedge clk) disable iff (!rst_n) evt_short_window);
+
+  c_marker_measured_window :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_short_window && bank_valid);
+
+  // The window that a swap started ends, and its record is the new bank's
+  c_swap_window_end :
+  cover property (@(posedge clk) disable iff (!rst_n) window_start && swapped_q);
+endmodule
+
+// -----------------------------------------------------------------------------
+// Injected energy
+// -----------------------------------------------------------------------------
+
+module kcf_cover_tap #(
+    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      pushed_q,
+    input logic [CFG.lanes-1:0][kcf_pkg::LANE_W-1:0] out_q,
+    input logic [CFG.lanes-1:0][kcf_pkg::LANE_W-1:0] delayed_iq
+);
+
+  localparam logic [kcf_pkg::SAMPLE_W-1:0] RAIL_HIGH = 16'h7FFF;
+  localparam logic [kcf_pkg::SAMPLE_W-1:0] RAIL_LOW = 16'h8000;
+
+  // An output component on a rail that differs from its input was saturated
+  logic railed;
+
+  always_comb begin
+    railed = 1'b0;
+    for (int lane = 0; lane < int'(CFG.lanes); lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        if ((out_q[lane][part*kcf_pkg::SAMPLE_W+:kcf_pkg::SAMPLE_W] == RAIL_HIGH ||
+             out_q[lane][part*kcf_pkg::SAMPLE_W+:kcf_pkg::SAMPLE_W] == RAIL_LOW) &&
+            out_q[lane] != delayed_iq[lane]) begin
+          railed = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_saturation_injected :
+  cover property (@(posedge clk) disable iff (!rst_n) pushed_q && railed);
 endmodule
 
 // -----------------------------------------------------------------------------
@@ -362,13 +427,15 @@ bind kcf_alloc kcf_cover_alloc #(
     .CFG   (CFG),
     .BUSY_W(BUSY_W)
 ) u_cover_alloc (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .en          (en),
-    .merged_count(merged_count),
-    .dropped     (dropped),
-    .grant       (grant),
-    .busy_count  (busy_count)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .en              (en),
+    .merged_count    (merged_count),
+    .dropped         (dropped),
+    .grant           (grant),
+    .busy_count      (busy_count),
+    .secondary_start (s2_accept && !s2_primary),
+    .secondary_merged(!FIRST && merged_count != '0 && !last_moved)
 );
 
 bind kcf_cpg kcf_cover_cpg #(
@@ -397,7 +464,18 @@ bind kcf_window kcf_cover_window u_cover_window (
     .window_take     (window_take),
     .building        (building),
     .commit_apply    (commit_apply),
-    .evt_short_window(evt_short_window)
+    .evt_short_window(evt_short_window),
+    .bank_valid      (bank_valid)
+);
+
+bind kcf_fair_tap kcf_cover_tap #(
+    .CFG(CFG)
+) u_cover_tap (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .pushed_q  (pushed_q),
+    .out_q     (out_q),
+    .delayed_iq(delayed_iq)
 );
 
 bind kcf_regs kcf_cover_regs u_cover_regs (

@@ -52,6 +52,8 @@ constexpr uint32_t kResidualTotal = 0x584;
 constexpr uint32_t car_offset(int k) { return 0x100 + 16 * k; }
 constexpr uint32_t car_config(int k) { return 0x104 + 16 * k; }
 constexpr uint32_t car_budget(int k) { return 0x108 + 16 * k; }
+constexpr uint32_t dp_level(int i) { return 0x070 + 4 * i; }
+constexpr uint32_t act_level(int i) { return 0x080 + 4 * i; }
 constexpr uint32_t act_offset(int k) { return 0x200 + 16 * k; }
 constexpr uint32_t act_config(int k) { return 0x204 + 16 * k; }
 constexpr uint32_t act_budget(int k) { return 0x208 + 16 * k; }

@@ -751,6 +751,16 @@ void test_regs(TestContext& context) {
     bench.read(reg::slot_energy(s));
   }
 
+  // Cancellation levels, refused above 1.0, and their active copies read-only
+  for (int i = 0; i <= config.iterations && i < 4; ++i) {
+    for (uint32_t value : {0x8001u, 0xFFFFu, 0x0u, 0x8000u, any(rng) & 0x7FFFu}) {
+      bench.write(reg::dp_level(i), value);
+      bench.read(reg::dp_level(i));
+    }
+    bench.read(reg::act_level(i));
+    bench.write(reg::act_level(i), 0x4000);
+  }
+
   // Guard range
   for (uint32_t guard : {0u, 3u, 65u, 100u, 127u}) {
     expect_error(bench, bench.write(reg::kDpGuard, guard), "guard " + std::to_string(guard));

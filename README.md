@@ -169,8 +169,8 @@ Verification figures, each from the make target named:
 | Elaboration in Yosys, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | Top-level tests, both builds | 30 tests per build: 29 pass in the large build and 27 in the small, with 1 and 3 known failures | `make test` |
 | Unit tests (detection, correction, control cluster, weight loop) | all pass in both builds | `make test` |
-| Line and branch coverage, merged over both builds | COVERAGE | `make coverage` |
-| Formal proofs of allocation and generator ownership, both builds | FORMAL | `make formal` |
+| Line and branch coverage, merged over both builds | 99.1% of lines, 98.5% of branches, every cover point of the test plan hit | `make coverage` |
+| Formal proofs of allocation (first and later iteration) and generator ownership, both builds | 6 proofs complete by k-induction (unbounded), 4 cover runs reach every cover | `make formal` |
 | Planted faults | 28 of 28 active rows killed, 1 proved equivalent, 1 waived | `make mutants`, `make mutants-eqy` |
 | Netlist of the small build from unknown state in Icarus | every control output known from the first cycle after reset | `make gate-x` |
 
