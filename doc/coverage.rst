@@ -227,45 +227,45 @@ are listed in the table below, with the number of hits in the merged data
 and the runs that reached each point. Where a point has several statements,
 the count is that of the least frequent one.
 
-==================================================  =============================  =====  =========================
-Cover point                                         Statements                     Hits   Reached by
-==================================================  =============================  =====  =========================
-Qualified peak in each detection position           ``c_peak_position_0`` to       38241  unit_detect and every
-                                                    ``c_peak_position_3``                 top-level test
-Peak qualified only by the parabolic height         ``c_peak_parabola_only``       22018  unit_detect, random and
-                                                                                          others
-Two peaks closer than the guard across a lane edge  ``c_guard_pair_lane_edge``     37339  unit_detect, straddle and
-                                                                                          others (large build)
+==================================================  =============================  ======  =========================
+Cover point                                         Statements                     Hits    Reached by
+==================================================  =============================  ======  =========================
+Qualified peak in each detection position           ``c_peak_position_0`` to       38241   unit_detect and every
+                                                    ``c_peak_position_3``                  top-level test
+Peak qualified only by the parabolic height         ``c_peak_parabola_only``       22018   unit_detect, random and
+                                                                                           others
+Two peaks closer than the guard across a lane edge  ``c_guard_pair_lane_edge``     37339   unit_detect, straddle and
+                                                                                           others (large build)
 Two peaks closer than the guard across a beat edge  ``c_guard_pair_beat_edge``     105624  unit_detect, straddle and
-                                                                                          others
-Merged peak                                         ``c_merged_peak``              50896  random, burst and others
-Secondary peak started                              ``c_secondary_start``          5022   papr_full, papr_mixed and
-                                                                                          others
-Secondary peak merged in a later iteration          ``c_secondary_merged``         6296   papr_full, papr_mixed and
-                                                                                          others
-Dropped peak with every generator busy              ``c_dropped_peak``             11027  burst, burst_all and
-                                                                                          others
-Generator reused on the first free beat             ``c_reuse_first_free``         1148   burst, reuse_stall and
-                                                                                          others
-Start in each lane and phase                        ``c_start_lane_0_phase_0`` to  13932  random and others
+                                                                                           others
+Merged peak                                         ``c_merged_peak``              50896   random, burst and others
+Secondary peak started                              ``c_secondary_start``          5022    papr_full, papr_mixed and
+                                                                                           others
+Secondary peak merged in a later iteration          ``c_secondary_merged``         6296    papr_full, papr_mixed and
+                                                                                           others
+Dropped peak with every generator busy              ``c_dropped_peak``             11027   burst, burst_all and
+                                                                                           others
+Generator reused on the first free beat             ``c_reuse_first_free``         1148    burst, reuse_stall and
+                                                                                           others
+Start in each lane and phase                        ``c_start_lane_0_phase_0`` to  13932   random and others
                                                     ``c_start_lane_1_phase_1``
-Saturation in cancellation                          ``c_saturation``               1952   full_scale
-Saturation counted in the injected energy           ``c_saturation_injected``      573    full_scale, burst and
-                                                                                          others
-Marker inside a measured window                     ``c_marker_measured_window``   10     unit_synth
-Window after a swap split by the new bank record    ``c_swap_window_end``          136    fair_estimate, fairness
-                                                                                          and others
-Window start with a complete pulse                  ``c_start_with_pulse``         351    smoke, swap_in_flight and
-                                                                                          others
-Window start with a build in progress               ``c_start_while_building``     10     latency_all
-Commit with no enabled carrier                      ``c_commit_empty_table``       10     regs, empty_commit
-Marker inside the minimum window                    ``c_short_window_marker``      12     regs
-Shadow write while a commit is pending              ``c_shadow_write_pending``     4      regs
-Prototype write to a slot in use                    ``c_proto_write_in_use``       14     regs
-Backpressure for more than one pulse length         ``c_long_backpressure``        48671  swap_in_flight, latency,
-                                                                                          latency_all, reuse_stall
-Reset with pulses running and a build in progress   ``c_reset_in_operation``       1      reset_mid
-==================================================  =============================  =====  =========================
+Saturation in cancellation                          ``c_saturation``               1952    full_scale
+Saturation counted in the injected energy           ``c_saturation_injected``      573     full_scale, burst and
+                                                                                           others
+Marker inside a measured window                     ``c_marker_measured_window``   10      unit_synth
+Window after a swap split by the new bank record    ``c_swap_window_end``          136     fair_estimate, fairness
+                                                                                           and others
+Window start with a complete pulse                  ``c_start_with_pulse``         351     smoke, swap_in_flight and
+                                                                                           others
+Window start with a build in progress               ``c_start_while_building``     10      latency_all
+Commit with no enabled carrier                      ``c_commit_empty_table``       10      regs, empty_commit
+Marker inside the minimum window                    ``c_short_window_marker``      12      regs
+Shadow write while a commit is pending              ``c_shadow_write_pending``     4       regs
+Prototype write to a slot in use                    ``c_proto_write_in_use``       14      regs
+Backpressure for more than one pulse length         ``c_long_backpressure``        48671   swap_in_flight, latency,
+                                                                                           latency_all, reuse_stall
+Reset with pulses running and a build in progress   ``c_reset_in_operation``       1       reset_mid
+==================================================  =============================  ======  =========================
 
 Every cover point was hit. The window start with a build in progress is
 reached by latency_all, not by swap_in_flight, which the test plan names for
