@@ -238,11 +238,10 @@ Units
 =====
 
 The results of the unit runs (``make synth-unit-<unit>``) on the current RTL
-are given in the table below. The rows of ``kcf_detect``, ``kcf_alloc`` and
-``kcf_excess`` were measured before the squared-correction output of
-``kcf_excess`` was removed and before the units took their transfer types as
-parameters, and ``kcf_cancel`` before the pulse write and counter changes.
-None of these changes alters their logic, apart from the removed output. The
+are given in the table below. The rows of ``kcf_detect`` and ``kcf_alloc``
+were measured before the units took their transfer types as parameters, and
+``kcf_cancel`` before the pulse write and counter changes. None of these
+changes alters their logic. The
 wall times were measured on a shared, heavily loaded machine and are not
 comparable with one another.
 
@@ -251,7 +250,7 @@ Unit           Cells      Area (um2)   Macros  Worst slack     Wall time
 =============  =========  ===========  ======  ==============  ==========
 kcf_detect     123,534    17,238       0       334.2 ps        19 min 25 s
 kcf_alloc      4,704      707          0       738.9 ps        10 s
-kcf_excess     66,137     8,824        0       579.2 ps        24 min 15 s
+kcf_excess     62,613     8,339        0       553.3 ps        10 min 25 s
 kcf_cpg        121,206    26,777       32      492.4 ps        46 min 45 s
 kcf_cancel     4,157      1,183        2       775.2 ps        4 s
 kcf_ctrl       75,148     12,515       8       121.5 ps        13 min 3 s

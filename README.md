@@ -144,7 +144,7 @@ input ports, carry 500 ps of input delay.
 | Small build, whole block | before the peak rule and estimator changes | 445,064 | 79,384 um2 | +477.6 ps | `make synth SYN_BUILD=small` |
 | kcf_detect, large | current | 123,534 | 17,238 um2 | +334.2 ps | `make synth-unit-kcf_detect` |
 | kcf_alloc, large | current | 4,704 | 707 um2 | +738.9 ps | `make synth-unit-kcf_alloc` |
-| kcf_excess, large | current, with the squared-correction output since removed | 66,137 | 8,824 um2 | +579.2 ps | `make synth-unit-kcf_excess` |
+| kcf_excess, large | current | 62,613 | 8,339 um2 | +553.3 ps | `make synth-unit-kcf_excess` |
 | kcf_cpg, large | current | 121,206 | 26,777 um2 | +492.4 ps | `make synth-unit-kcf_cpg` |
 | kcf_ctrl, large | current | 75,148 | 12,515 um2 | +121.5 ps | `make synth-unit-kcf_ctrl` |
 | kcf_regs, large | current | 19,243 | 2,659 um2 | +579.1 ps | `make synth-unit-kcf_regs` |
