@@ -212,8 +212,9 @@ The carriers in use are the measured carriers that are enabled in the table in
 force and have B_k nonzero. With n carriers in use, no commit pending and n of
 at least 2, the log weights of the carriers in use move as follows, with mu
 the value of FAIR_STEP. FAIR_STEP, FAIR_FLOOR and FAIR_CEILING are read in the
-cycle in which an update or a commit placement starts, and software must not
-write them while one is pending or running.
+cycle in which an update or a commit placement starts and hold for the whole
+run. A write that meets a pending or running update or placement is covered in
+the section Simultaneous events.
 
 1. h and l are the largest and smallest rho_k, and the midpoint is
    mid = (h + l) >> 1.

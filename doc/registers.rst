@@ -209,6 +209,9 @@ A window start and STATUS.PULSE_READY rising  Order free: this window or the nex
 A window start and a register read            The read returns the value of its setup cycle
 A commit request and a window start that      Order free: the window may take the pulse, or
 takes an update's complete pulse              the request may abandon it
+A write of FAIR_STEP, FAIR_FLOOR or           The write is accepted, and the run reads the
+FAIR_CEILING and the start of an update or    value from before the write
+a commit placement
 ============================================  =================================================
 
 A commit whose CTRL write has its access cycle in cycle a is seen by every
@@ -220,3 +223,12 @@ or later, and a STATS_CLEAR write whose access cycle is that pipeline step
 meets the publication in one cycle. Every other
 flag and status change shows to reads whose setup cycle is at most three
 cycles after its event.
+
+A write of FAIR_STEP, FAIR_FLOOR or FAIR_CEILING whose access cycle is w is
+read by every update and commit placement that starts in cycle w + 1 or later,
+and by none that starts earlier. A run keeps the values that it read at its
+start until it ends. A write while an update or a commit is pending or running
+is therefore never refused, changes nothing in a run already started and takes
+effect at the next start. A commit placement reads the values written before
+its CTRL write and none written after it, because its request comes in the
+cycle after the access cycle of the CTRL write.
