@@ -287,9 +287,39 @@ cannot be assigned again to a peak of an earlier beat than b + B, with B = 129
 in the large build and 255 in the small build. It is free for a peak of beat
 b + B and later, and this is also the count of free generators for rule 3.
 
-Each generator holds its pulse bank from its assignment until its last tap has
-left the generator. A bank that any generator holds, or that a window with
-beats still ahead of any iteration's allocation stage uses, is never written.
+Bank holds
+==========
+
+Allocation runs a fixed number of pipeline steps behind the input of its
+iteration. Step k is the pipeline step that consumes input beat k of the
+block, counted from the first beat after reset. The steps at which allocation
+handles input beat j in iteration i, counted from 0, are given in the table
+below.
+
+===========================================  ================  ================
+Step for input beat j in iteration i         Large build       Small build
+===========================================  ================  ================
+Last step before its peaks reach allocation  j + 160 i + 40    j + 239 i + 56
+Assignment of a generator to its peak        j + 160 i + 43    j + 239 i + 59
+Last step of the bank hold of that peak      j + 160 i + 222   j + 239 i + 364
+===========================================  ================  ================
+
+The beats and the peaks hold banks as follows.
+
+* Input beat j of a window with a valid bank holds that bank in iteration i
+  from the cycle after the first step of the table through the cycle of the
+  assignment step, whether or not the window's enable bit is set.
+* A peak that is assigned a generator holds the bank of its window from the
+  cycle after the assignment step through the cycle of the last step of its
+  hold, B + 50 steps after the assignment.
+
+A bank is free in a cycle when neither a beat nor a peak of any
+iteration held it in the previous cycle. A bank that is held is never written,
+and a pass that waits for its target bank starts as the build timing gives.
+Because the beats of a window pass the allocation of every iteration in order,
+the bank of a window stays held until its last beat has passed the allocation
+of the last iteration and the holds of its assignments have ended. No pulse
+therefore reads a bank that a pass writes, and no pulse mixes two banks.
 
 **********
 Correction

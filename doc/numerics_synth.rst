@@ -75,12 +75,10 @@ table with no enabled carrier needs no pass, and none is made. The prototype
 slot of a carrier is its slot number modulo the number of slots of the build,
 both for the pass and for the protection of slots in use.
 
-A bank is free in a cycle when, in the previous cycle, no generator
-reservation of any iteration held it and no allocation stage of any iteration
-held a beat of a window that uses it. The window at the pipeline input always
-uses the active bank, so it never holds the target. The pass starts once the
-weights are ready and the target bank is free, in the cycle that the build
-timing gives.
+The window at the pipeline input always uses the active bank, so it never
+holds the target. The pass starts once the weights are ready and the target
+bank is free, as the section Bank holds defines it, in the cycle that the
+build timing gives.
 
 Pass
 ----
