@@ -195,8 +195,10 @@ the carriers by w^2 E of the bank record that the window used.
 A commit or a weight update first normalizes the log weights into linear
 weights in kcf_fair, which takes a fixed number of cycles. kcf_synth then makes
 one pass over the prototype words, with one carrier term per cycle. Each word
-supplies two coefficients for four offsets, so the prototype port is used at
-most every other cycle and an APB access waits one cycle at most. Every
+supplies two coefficients for four offsets, so the pass uses the prototype
+port at most every other cycle, and a register access that meets a fetch of
+the pass gets the port in the next cycle. The APB wait of such an access is given in Kohima-CFR Interface
+Specification, section Access rules. Every
 finished tap is written into the free bank of every generator of every
 iteration in the same cycle.
 

@@ -92,9 +92,10 @@ order of its index. The word supplies the coefficients of offsets 2w + 1 and
 offset -255 and offset 0 in two cycles per carrier. The order changes no
 result, because the sums are exact.
 
-The pass reads the prototype memory in at most every other cycle. An access to
-PROTO_DATA therefore waits at most one cycle for the port, and the length of a
-pass never depends on register traffic.
+The pass reads the prototype memory in at most every other cycle and leaves
+the port to register accesses in the other cycles, so the length of a pass
+never depends on register traffic. The wait cycles of a PROTO_DATA access are
+given in the section Access rules.
 
 Build timing
 ------------

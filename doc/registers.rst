@@ -9,10 +9,13 @@ Access rules
 
 The register file is an APB4 slave with a 12-bit byte address. Every register
 is 32 bits wide and word aligned. Reads and writes complete with ``pready``
-high in the first access cycle, except the prototype data register, which waits
-for an idle cycle of the prototype memory port. It has at most four wait
-cycles, so ``pready`` is high in the fifth access cycle at the latest. The
-access types used in the map are given in the table below.
+high in the first access cycle, except an access to the prototype data
+register that does not return ``pslverr``. Such an access requests the
+prototype memory port in its second access cycle. A write then has two wait
+cycles and a read three, and either has one more when the request meets a
+prototype read of a build pass. A PROTO_DATA access therefore has at most four
+wait cycles, and ``pready`` is high in the fifth access cycle at the latest.
+The access types used in the map are given in the table below.
 
 ======  ===========================================================================
 Type    Meaning
