@@ -106,6 +106,21 @@ floor(n / L). The streams carry no TLAST, TKEEP or TSTRB. The window marker on
 ``s_axis_tuser`` is copied to ``m_axis_tuser`` on the output beat that carries
 the same samples.
 
+Signal band
+===========
+
+Every carrier must lie with its whole occupied band inside plus and minus
+0.45 Fs, where Fs is the sample rate of the build. This is plus and minus
+442.4 MHz in the large build and 221.2 MHz in the small build. The band is the
+passband of the interpolator that the detection path uses to find peaks
+between input samples, as the section Detection samples gives. The block
+refuses no carrier offset, and it processes a signal outside the band bit for
+bit as this document specifies. Such a signal falls into the transition band
+of the interpolator, however, so the odd detection samples no longer follow
+the band-limited signal. Peaks between input samples can then be missed or
+corrected to the wrong height, and the output PAPR is not held near the
+threshold.
+
 Power report format
 ===================
 
