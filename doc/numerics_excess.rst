@@ -244,25 +244,31 @@ from 2^26 sqrt(1 + U / 2^24) by at most 2.1 LSB. The error magnitude
 \|c - c_exact\| stays below 2^-15 for every input, where c_exact is the
 real-arithmetic correction saturated per component to the same range as c.
 
-The unit testbench drives 4 million random requests through each build and
-measures the maximum error in every stimulus class. The table below gives the
-larger of the two builds, in units of 2^-15, as measured on the block before
-the excess was doubled and the target threshold was added. For the current
-definition the model self-test (``make -C dv/model check``) finds a largest
-error of 0.354 x 2^-15 over 200,000 random requests with every target
-threshold. The unit testbench runs the classes below with random levels once
-the block follows.
+The unit testbench (``make -C dv/unit/excess test_large test_small``) drives
+about 4 million requests through each build, directed extremes followed by
+random requests in the classes of the table below, with gaps in the enable
+and resets in mid-traffic. A request has a random threshold unless its class
+fixes it, and a level that is one of the reset levels half of the time and any
+level up to 0x8000 otherwise. The class with sqrt(e_m) just above T uses a
+level of 1. The
+testbench checks every correction bit for bit against the integer algorithm
+and measures the error magnitude against c_exact. The table gives the largest
+error of each class in units of 2^-15, named as the testbench prints it.
 
-==============================================  =============
-Stimulus class                                  Maximum error
-==============================================  =============
-Every component over the full 18-bit range      0.356
-Every component within +-2.54                   0.354
-Center at +-1, +-2.54 or the 18-bit limits      0.360
-Qualified peaks, magnitudes over 17 octaves     0.354
-Flat peaks, neighbours within 4 LSB of d[m]     0.354
-Neighbours equal to d[m] or of equal energy     0.353
-sqrt(e_m) just above T                          0.354
-T = 0                                           0.355
-Components within +-4 LSB                       0.354
-==============================================  =============
+=============================  ==============================================  ======  ======
+Class                          Stimulus                                        Large   Small
+=============================  ==============================================  ======  ======
+full 18-bit range              Every component over the full 18-bit range      0.3551  0.3554
+interpolated range +-2.54      Every component within +-2.54                   0.3550  0.3537
+full scale on both components  Center at +-1, +-2.54 or the 18-bit limits      0.3585  0.3608
+qualified peaks                Qualified peaks, magnitudes over 17 octaves     0.3530  0.3533
+flat peaks (D tiny)            Neighbours within 4 LSB of d[m]                 0.3547  0.3532
+neighbours equal to center     Neighbours equal to d[m] or of equal energy     0.3527  0.3526
+e just above T^2               sqrt(e_m) just above T                          0.3542  0.3535
+T = 0                          T = 0                                           0.3553  0.3564
+tiny energies                  Components within +-4 LSB                       0.3535  0.3535
+all                            Every request                                   0.3585  0.3608
+=============================  ==============================================  ======  ======
+
+Every correction of both builds, 4,005,824 per build, matched the integer
+algorithm.
