@@ -203,9 +203,12 @@ Block
 
 The results of ``make synth SYN_BUILD=small SYN_OUT=build/syn-small`` are given
 in the table below. The run was made on the RTL with one pulse write register
-per generator and the split counters, which differs from the current RTL only
-in the port types of its units. It shared a heavily loaded machine, so its wall
-time is longer than on an idle one.
+per generator and the split counters, before the peak rule and the
+injected-energy estimate were changed. Those changes altered the logic of
+``kcf_detect``, ``kcf_alloc``, ``kcf_excess``, ``kcf_ctrl`` and ``kcf_regs``,
+whose current figures are given under Units, and added ``kcf_fair_tap``. The
+run shared a heavily loaded machine, so its wall time is longer than on an
+idle one.
 
 ====================================  ==========================================
 Quantity                              Value
@@ -237,13 +240,13 @@ drove all 96 pulse memories. Every path with logic met timing, with at least
 Units
 =====
 
-The results of the unit runs (``make synth-unit-<unit>``) on the current RTL
-are given in the table below. The rows of ``kcf_detect`` and ``kcf_alloc``
-were measured before the units took their transfer types as parameters, and
-``kcf_cancel`` before the pulse write and counter changes. None of these
-changes alters their logic. The
-wall times were measured on a shared, heavily loaded machine and are not
-comparable with one another.
+The results of the unit runs (``make synth-unit-<unit>``) are given in the
+table below, and every row has the logic of the current RTL. The rows of
+``kcf_detect`` and ``kcf_alloc`` were measured before the units took their
+transfer types as parameters, which changed only how their ports are declared.
+The row of ``kcf_cancel`` was measured before the pulse write and counter
+changes, which did not touch it. The wall times were measured on a shared,
+heavily loaded machine and are not comparable with one another.
 
 =============  =========  ===========  ======  ==============  ==========
 Unit           Cells      Area (um2)   Macros  Worst slack     Wall time
@@ -292,10 +295,13 @@ The synthesis runs above have no placement, clock tree or parasitics, so every
 wire has zero load and the clock is ideal. Their hold was checked with the
 ideal clock only, and the fast corner was not analyzed. The reset exceptions
 hold only for this analysis before placement. The gate-level runs of the
-small netlist are described in the verification plan. The units of the small build were not synthesized one by one, and the units
-``kcf_detect``, ``kcf_alloc``, ``kcf_excess`` and ``kcf_cancel`` were not
-synthesized again after the changes to the pulse writes and the counters.
-Only ``kcf_ctrl`` and ``kcf_regs`` were synthesized with ripple carries.
+small netlist are described in Verification Plan, section Gate-level
+simulation. The small build was not synthesized whole on the current RTL, and
+its units were not synthesized one by one. ``kcf_detect`` and ``kcf_alloc``
+were not synthesized again after they took their transfer types as
+parameters, and ``kcf_cancel`` not after the pulse write and counter changes,
+because none of these changes altered their logic. Only ``kcf_ctrl`` and
+``kcf_regs`` were synthesized with ripple carries.
 
 ******
 Layout
