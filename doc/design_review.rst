@@ -14,13 +14,13 @@ Design Review
 Method
 *******
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan. Each of them worked concrete cases through the plan
-and reported only faults that a case could show. A second reading of the plan
-against the requirements added the cases of the second table. Every row names
-the fix that the design carries and the test or run that covers it. Test names
-are those of the top-level test list (``make test``) unless a unit test is
-named.
+The architecture, as the Design Description describes it, was reviewed before
+design work by reviewers who had no part in it. Each of them worked concrete
+cases through it and reported only faults that a case could show. A second
+reading of the architecture added the cases of the second table. Every row
+names the fix that the design carries and the test or run that covers it.
+Test names are those of the top-level test list (``make test``) unless a unit
+test is named.
 
 *************
 First reading
@@ -68,8 +68,8 @@ The cases of the first reading are listed in the table below.
      - Detection qualifies on a three-point parabolic height, and the
        correction is scaled to that height.
      - ``unit_detect`` (peaks between detection samples), ``unit_excess``,
-       ``papr`` and ``papr_full`` (the band-filling figure misses the target
-       and is a known issue)
+       ``papr`` and ``papr_full``. In the small build ``papr_mixed`` and
+       ``papr_edges`` miss the target and are known issues.
    * - R5
      - The first window after a table swap is cancelled with the pulse built
        from the old table.
