@@ -257,11 +257,10 @@ Simulation
 The four property files (``kcf_alloc_props_fv.sv``, ``kcf_alloc_bind.sv``,
 ``kcf_cpg_gen_props_fv.sv`` and ``kcf_cpg_bind.sv``) compile into the
 top-level Verilator testbench after the design files, where the kcf_alloc
-checker takes the ITERATION of each instance. With the checkers for the
-allocation rules above bound, the small build (``make tb_small``) passes the
-tests smoke, burst, burst_all, reuse_stall, straddle, reset_mid,
-swap_in_flight and random, and no property fires. The large build was not
-rerun with these checkers.
+checker takes the ITERATION of each instance. ``make test`` builds the
+testbenches of both builds with the checkers bound, so every top-level test
+of both builds runs with them. A property that fires stops the simulation and
+fails the test.
 
 ***********
 Limitations
