@@ -197,8 +197,8 @@ weights in kcf_fair, which takes a fixed number of cycles. kcf_synth then makes
 one pass over the prototype words, with one carrier term per cycle. Each word
 supplies two coefficients for four offsets, so the pass uses the prototype
 port at most every other cycle, and a register access that meets a fetch of
-the pass gets the port in the next cycle. The APB wait of such an access is given in Kohima-CFR Interface
-Specification, section Access rules. Every
+the pass gets the port in the next cycle. The APB wait of such an access is
+given in Kohima-CFR Interface Specification, section Access rules. Every
 finished tap is written into the free bank of every generator of every
 iteration in the same cycle.
 

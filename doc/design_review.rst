@@ -1,7 +1,7 @@
 ..
    ============================================================================
    design_review.rst
-   Failing cases found in the plan and their cover
+   Failing cases found in the architecture and their cover
    ============================================================================
 
 #############
@@ -128,7 +128,8 @@ The cases of the first reading are listed in the table below.
    * - R13
      - A disabled window is not a plain delay at its edges.
      - Medium
-     - The specification states that neighbouring pulses reach into it.
+     - Kohima-CFR Interface Specification, section Windows, states that
+       neighbouring pulses reach into it.
      - ``window_enable``
 
 **************
@@ -221,8 +222,8 @@ listed in the table below.
      - The shares add up to D, so energy in the transition bands of the
        prototypes is charged to the carriers, most for a single narrow carrier.
      - Medium
-     - The split keeps the form of the specification, and the bias is stated
-       there with its measured size.
+     - The split keeps its form, and Kohima-CFR Interface Specification,
+       section Estimate, states the bias with its measured size.
      - ``fair_estimate`` with single 20 MHz and 60 MHz carriers
    * - E3
      - A 48-bit D saturates within windows that L still counts.

@@ -119,7 +119,7 @@ Saturation counted in the injected energy            full_scale
 Marker inside a measured window                      unit_synth
 Window after a swap split by the new bank record     fair_estimate, fairness
 Window start with a complete pulse                   smoke, swap_in_flight
-Window start with a build in progress                swap_in_flight
+Window start with a build in progress                latency_all
 Commit with no enabled carrier                       regs
 Marker inside the minimum window                     regs
 Shadow write while a commit is pending               regs
@@ -452,8 +452,8 @@ from the reference model, as in every RTL run.
 Macro models
 ============
 
-The models of the PDK do not fit this netlist (see Kohima-CFR Synthesis and
-Timing, section Read data hold). ``fakeram7_256x32`` and
+The models of the PDK do not fit this netlist (see Kohima-CFR Synthesis,
+Timing and Layout, section Read data hold). ``fakeram7_256x32`` and
 ``fakeregfile_128x64`` are therefore modelled behind the pins of their liberty
 views. The macros keep the
 ASAP7 names, so the netlist binds to them unchanged. The models give a known
