@@ -503,6 +503,12 @@ void Bench::fail(const std::string& message) {
   throw TestFailure("cycle " + std::to_string(cycle_) + ": " + message);
 }
 
+void Bench::miss(const std::string& target, const std::string& message) {
+  std::printf("MISS %s %s\n", target.c_str(), message.c_str());
+  std::fflush(stdout);
+  ++misses_;
+}
+
 void Bench::note(const std::string& message) const {
   std::printf("  %s\n", message.c_str());
   std::fflush(stdout);

@@ -85,6 +85,19 @@ constexpr uint32_t kFlagQuiet      = 1u << 6;
 }  // namespace reg
 
 // =============================================================================
+// Targets
+// =============================================================================
+
+// Names printed on MISS lines and listed in the known failures
+namespace target {
+constexpr const char* kPaprBound   = "papr_bound";
+constexpr const char* kDrops       = "drops";
+constexpr const char* kEvmSpread   = "evm_spread";
+constexpr const char* kEvmEstimate = "evm_estimate";
+constexpr const char* kDoubleError = "double_error";
+}  // namespace target
+
+// =============================================================================
 // Bench
 // =============================================================================
 
@@ -162,7 +175,11 @@ class Bench {
   void check_pulse_center();
   void check_no_hazards();
 
+  // A failed check ends the test. A missed target is reported on a MISS line
+  // and the test runs on, so that the checks after it still run.
   [[noreturn]] void fail(const std::string& message);
+  void miss(const std::string& target, const std::string& message);
+  int misses() const { return misses_; }
   void note(const std::string& message) const;
 
  private:
@@ -240,6 +257,8 @@ class Bench {
   bool apb_error_ = false;
   uint32_t apb_rdata_ = 0;
   uint64_t apb_cycles_ = 0;
+
+  int misses_ = 0;
 };
 
 std::string hex(uint64_t value, int digits = 8);

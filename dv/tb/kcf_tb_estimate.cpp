@@ -301,7 +301,11 @@ void test_fair_estimate(TestContext& context) {
   char text[80];
   std::snprintf(text, sizeof text, "largest EVM estimate error %.2f dB", largest);
   bench.note(text);
-  if (largest > kEstimateLimitDb) bench.fail("EVM estimate more than 0.5 dB from the measurement");
+  if (largest > kEstimateLimitDb) {
+    std::snprintf(text, sizeof text,
+                  "EVM estimate %.2f dB from the measurement, more than 0.5 dB", largest);
+    bench.miss(target::kEvmEstimate, text);
+  }
 }
 
 // =============================================================================
@@ -328,10 +332,20 @@ void estimate_fairness(TestContext& context) {
                 "%.2f dB",
                 settled, swapped, figures.largest);
   bench.note(text);
-  if (settled > kSpreadLimit) bench.fail("EVM/budget spread above 1.15 after 16 windows");
-  if (swapped > kSpreadLimit) bench.fail("EVM/budget spread above 1.15 after the swap");
+  if (settled > kSpreadLimit) {
+    std::snprintf(text, sizeof text, "EVM/budget spread %.3f after 16 windows, above 1.15",
+                  settled);
+    bench.miss(target::kEvmSpread, text);
+  }
+  if (swapped > kSpreadLimit) {
+    std::snprintf(text, sizeof text, "EVM/budget spread %.3f after the swap, above 1.15",
+                  swapped);
+    bench.miss(target::kEvmSpread, text);
+  }
   if (figures.largest > kEstimateLimitDb) {
-    bench.fail("EVM estimate more than 0.5 dB from the measurement");
+    std::snprintf(text, sizeof text,
+                  "EVM estimate %.2f dB from the measurement, more than 0.5 dB", figures.largest);
+    bench.miss(target::kEvmEstimate, text);
   }
 }
 

@@ -565,7 +565,10 @@ void test_fair_swap(TestContext& context) {
     bench.note(text);
     worst = std::max(worst, ratio);
   }
-  if (worst > kSpreadLimit) bench.fail("EVM/budget spread above 1.15 after the swap");
+  if (worst > kSpreadLimit) {
+    std::snprintf(text, sizeof text, "EVM/budget spread %.3f after the swap, above 1.15", worst);
+    bench.miss(target::kEvmSpread, text);
+  }
 }
 
 // =============================================================================

@@ -65,6 +65,7 @@ int main(int argc, char** argv) {
   std::printf("TEST %s build %s seed %llu\n", selected->name, kBuild,
               static_cast<unsigned long long>(seed));
   std::fflush(stdout);
+  int misses = 0;
   try {
     kcf_tb::Bench bench(kBuild, seed, static_cast<int>(args.size()),
                         args.data());
@@ -74,11 +75,16 @@ int main(int argc, char** argv) {
     if (!estimate.empty()) context.estimate_seeds = std::atoi(estimate.c_str());
     context.study = plusarg(argc, argv, "study");
     selected->body(context);
+    misses = bench.misses();
   } catch (const kcf_tb::TestFailure& failure) {
-    std::printf("  %s\nFAIL %s\n", failure.what(), selected->name);
+    std::printf("ERROR %s\nFAIL %s\n", failure.what(), selected->name);
     return 1;
   } catch (const std::exception& error) {
-    std::printf("  error: %s\nFAIL %s\n", error.what(), selected->name);
+    std::printf("ERROR %s\nFAIL %s\n", error.what(), selected->name);
+    return 1;
+  }
+  if (misses > 0) {
+    std::printf("FAIL %s\n", selected->name);
     return 1;
   }
   std::printf("PASS %s\n", selected->name);

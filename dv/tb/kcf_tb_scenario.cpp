@@ -277,7 +277,10 @@ void Scenario::finish(bool check_double) {
                 static_cast<unsigned long long>(bench_.saturated()));
   bench_.note(text);
   if (check_double && bench_.double_error_db() < kDoubleErrorLimitDb) {
-    bench_.fail("error against the double model above -70 dB");
+    std::snprintf(text, sizeof text,
+                  "error against the double model %.1f dB below signal power, less than 70 dB",
+                  bench_.double_error_db());
+    bench_.miss(target::kDoubleError, text);
   }
 }
 

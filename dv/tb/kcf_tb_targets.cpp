@@ -299,9 +299,14 @@ void run_papr_set(TestContext& context, PaprSet set) {
                 papr, measured.size(), measure_sample_papr_db(measured, kPaprProbability),
                 setup.threshold_db, drops);
   bench.note(text);
-  if (drops > 0) bench.fail("a peak was dropped");
+  if (drops > 0) {
+    bench.miss(target::kDrops,
+               std::to_string(drops) + (drops == 1 ? " peak" : " peaks") + " dropped");
+  }
   if (std::fabs(papr - setup.threshold_db) > kPaprTolerance) {
-    bench.fail("output PAPR not within 0.3 dB of the threshold");
+    std::snprintf(text, sizeof text, "PAPR %.2f dB, not within %.1f dB of the threshold", papr,
+                  kPaprTolerance);
+    bench.miss(target::kPaprBound, text);
   }
 }
 
@@ -391,7 +396,10 @@ void test_accuracy(TestContext& context) {
                                kcf::PeakOutcome::Started) > 0,
           "peaks in the last iteration");
   if (bench.double_error_db() < kAccuracyLimitDb) {
-    bench.fail("error against the double model less than 70 dB below signal power");
+    std::snprintf(text, sizeof text,
+                  "error against the double model %.1f dB below signal power, less than 70 dB",
+                  bench.double_error_db());
+    bench.miss(target::kDoubleError, text);
   }
 }
 

@@ -986,9 +986,13 @@ void test_papr(TestContext& context) {
                 "PAPR %.2f dB at 1e-4 over %zu samples, threshold %.1f dB, %d drops",
                 papr, measured.size(), setup.threshold_db, dropped);
   bench.note(text);
-  require(bench, dropped == 0, "a peak was dropped");
+  if (dropped > 0) {
+    bench.miss(target::kDrops,
+               std::to_string(dropped) + (dropped == 1 ? " peak" : " peaks") + " dropped");
+  }
   if (std::fabs(papr - setup.threshold_db) > 0.3) {
-    bench.fail("output PAPR not within 0.3 dB of the threshold");
+    std::snprintf(text, sizeof text, "PAPR %.2f dB, not within 0.3 dB of the threshold", papr);
+    bench.miss(target::kPaprBound, text);
   }
 }
 
@@ -1092,9 +1096,21 @@ void test_fairness(TestContext& context) {
   std::snprintf(text, sizeof text, "largest EVM estimate error %.2f dB", worst);
   bench.note(text);
 
-  if (settled.ratio > 1.15) bench.fail("EVM/budget spread above 1.15 after 16 windows");
-  if (swapped.ratio > 1.15) bench.fail("EVM/budget spread above 1.15 after the swap");
-  if (worst > 0.5) bench.fail("EVM estimate more than 0.5 dB from the measurement");
+  if (settled.ratio > 1.15) {
+    std::snprintf(text, sizeof text, "EVM/budget spread %.3f after 16 windows, above 1.15",
+                  settled.ratio);
+    bench.miss(target::kEvmSpread, text);
+  }
+  if (swapped.ratio > 1.15) {
+    std::snprintf(text, sizeof text, "EVM/budget spread %.3f after the swap, above 1.15",
+                  swapped.ratio);
+    bench.miss(target::kEvmSpread, text);
+  }
+  if (worst > 0.5) {
+    std::snprintf(text, sizeof text,
+                  "EVM estimate %.2f dB from the measurement, more than 0.5 dB", worst);
+    bench.miss(target::kEvmEstimate, text);
+  }
 }
 
 // =============================================================================

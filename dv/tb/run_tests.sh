@@ -13,11 +13,58 @@ root="$(cd "$(dirname "$0")/../.." && pwd)"
 known_file="$root/dv/known_failures.txt"
 jobs="${JOBS:-2}"
 
-# Known failures: a test name, optionally name@build, then the reason
-is_known() {
+# Known failures: a test name, optionally name@build, the targets that it may
+# miss separated by commas, then the reason
+known_targets() {
   local test="$1" build="$2"
-  [[ -f "$known_file" ]] || return 1
-  grep -Eq "^(${test}|${test}@${build})[[:space:]]" "$known_file"
+  [[ -f "$known_file" ]] || return 0
+  awk -v test="$test" -v build="$build" \
+    '$1 == test || $1 == test "@" build { gsub(",", " ", $2); print $2 }' "$known_file"
+}
+
+# A failed run is a known failure only when its log reads as a finished test
+# whose every failed check is a target miss that the list allows. Anything
+# else, including a line that does not parse, leaves it a failure, so a
+# listed test cannot hide a mismatch, an assertion, a stop or a crash.
+reason=""
+known_failure() {
+  local test="$1" build="$2" status="$3" log="$4"
+  local allowed missed target unparsed
+  allowed=" $(known_targets "$test" "$build" | tr '\n' ' ') "
+  if [[ -z ${allowed// /} ]]; then
+    reason="not a known failure"
+    return 1
+  fi
+  if [[ $status -ne 1 ]]; then
+    reason="exit status $status"
+    return 1
+  fi
+  if ! head -n 1 "$log" | grep -Eq "^TEST $test build $build seed [0-9]+\$"; then
+    reason="no TEST line"
+    return 1
+  fi
+  if [[ "$(tail -n 1 "$log")" != "FAIL $test" ]]; then
+    reason="no verdict line"
+    return 1
+  fi
+
+  # Notes are indented by two spaces, misses name their target
+  unparsed="$(sed '1d;$d' "$log" | grep -Ev '^(  [^ ]|MISS [a-z_]+ )' | head -n 1)"
+  if [[ -n $unparsed ]]; then
+    reason="unexpected line: $unparsed"
+    return 1
+  fi
+  missed="$(sed -n 's/^MISS \([a-z_]*\) .*/\1/p' "$log" | sort -u)"
+  if [[ -z $missed ]]; then
+    reason="failed without a target miss"
+    return 1
+  fi
+  for target in $missed; do
+    if [[ $allowed != *" $target "* ]]; then
+      reason="target $target is not listed for this test"
+      return 1
+    fi
+  done
 }
 
 # Slowest tests first, so that none of them starts last and holds up the run
@@ -75,15 +122,18 @@ for index in "${!names[@]}"; do
   test="${names[$index]}"
   build="${builds[$index]}"
   log="${logs[$index]}"
-  if [[ $status -eq 0 ]] && grep -q "^PASS $test\$" "$log"; then
+  if [[ $status -eq 0 ]] && grep -q "^PASS $test\$" "$log" &&
+    ! grep -Eq '^(MISS|ERROR) |%Error' "$log"; then
     echo "PASS $test ($build)"
     passed=$((passed + 1))
-  elif is_known "$test" "$build"; then
+  elif known_failure "$test" "$build" "$status" "$log"; then
     echo "KNOWN-FAIL $test ($build)"
+    grep '^MISS ' "$log" | sed 's/^/    /'
     known=$((known + 1))
   else
     echo "FAIL $test ($build), log $log"
-    grep -E '^  |%Error' "$log" | tail -n 4 | sed -E 's/^ */    /'
+    [[ $reason == "not a known failure" ]] || echo "    known failure refused: $reason"
+    grep -E '^(ERROR|MISS) |%Error' "$log" | tail -n 4 | sed 's/^/    /'
     failed=$((failed + 1))
   fi
 done
