@@ -25,7 +25,7 @@ TB_MODEL     := $(KCF_MODEL_SOURCES)
 TB_DEPENDS   := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.f \
                   $(TB_ROOT)/dv/tb/*.cpp $(TB_ROOT)/dv/tb/*.h \
                   $(TB_ROOT)/dv/model/*.cpp $(TB_ROOT)/dv/model/*.h \
-                  $(TB_ROOT)/dv/formal/*.sv)
+                  $(TB_ROOT)/dv/formal/*.sv $(TB_ROOT)/sw/*.h)
 TB_LARGE_BIN := $(TB_BUILD_DIR)/tb-large/kcf_tb
 TB_SMALL_BIN := $(TB_BUILD_DIR)/tb-small/kcf_tb
 

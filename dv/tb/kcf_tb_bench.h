@@ -82,6 +82,21 @@ constexpr uint32_t kFlagRefused    = 1u << 3;
 constexpr uint32_t kFlagSideband   = 1u << 4;
 constexpr uint32_t kFlagShort      = 1u << 5;
 constexpr uint32_t kFlagQuiet      = 1u << 6;
+
+constexpr uint32_t kBuildIterationsShift = 4;
+constexpr uint32_t kBuildGeneratorsShift = 8;
+constexpr uint32_t kBuildCarriersShift   = 12;
+constexpr uint32_t kBuildSlotsShift      = 16;
+constexpr uint32_t kConfigEnable         = 1u << 0;
+constexpr uint32_t kSlotShift            = 8;  // CAR_CONFIG and PROTO_ADDR
+
+constexpr uint32_t kIdValue          = 0x4B434601;
+constexpr uint32_t kThresholdReset   = 0x8000;
+constexpr uint32_t kGuardReset       = 16;
+constexpr uint32_t kFairStepReset    = 0x2000;
+constexpr uint32_t kFairFloorReset   = 0xE000;
+constexpr uint32_t kFairCeilingReset = 0x2000;
+constexpr uint32_t kBudgetReset      = 0x1000;
 }  // namespace reg
 
 // =============================================================================

@@ -40,7 +40,7 @@ void test_proto_release(TestContext& context) {
 
   // Writes of unchanged values, so that only the response can differ
   auto data_write = [&](int slot, uint32_t word) {
-    if (bench.write(reg::kProtoAddr, static_cast<uint32_t>(slot) << 8)) {
+    if (bench.write(reg::kProtoAddr, static_cast<uint32_t>(slot) << reg::kSlotShift)) {
       bench.fail("PROTO_ADDR write refused");
     }
     return !bench.write(reg::kProtoData, word);
@@ -59,7 +59,7 @@ void test_proto_release(TestContext& context) {
   };
   auto expect_slot_in_force = [&](int slot, const char* what) {
     const uint32_t config = bench.read(reg::act_config(0));
-    if (config != (1u | (static_cast<uint32_t>(slot) << 8))) {
+    if (config != (reg::kConfigEnable | (static_cast<uint32_t>(slot) << reg::kSlotShift))) {
       bench.fail(std::string(what) + ": ACT_CONFIG[0] reads " + hex(config));
     }
   };

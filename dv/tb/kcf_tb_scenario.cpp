@@ -55,7 +55,7 @@ std::vector<RegisterWrite> Scenario::prototype_writes() const {
   std::vector<RegisterWrite> writes;
   for (size_t s = 0; s < prototypes_.prototypes.size(); ++s) {
     const Prototype& prototype = prototypes_.prototypes[s];
-    writes.emplace_back(reg::kProtoAddr, static_cast<uint32_t>(s) << 8);
+    writes.emplace_back(reg::kProtoAddr, static_cast<uint32_t>(s) << reg::kSlotShift);
     for (uint32_t word : prototype.words) {
       writes.emplace_back(reg::kProtoData, word);
     }
@@ -85,7 +85,8 @@ std::vector<RegisterWrite> Scenario::table_writes(const Setup& setup) const {
                           static_cast<uint32_t>(bin * grid));
       writes.emplace_back(
           reg::car_config(k),
-          1u | (static_cast<uint32_t>(slot_of(carrier.bandwidth_mhz)) << 8));
+          reg::kConfigEnable |
+              (static_cast<uint32_t>(slot_of(carrier.bandwidth_mhz)) << reg::kSlotShift));
       writes.emplace_back(reg::car_budget(k), budget);
     } else {
       writes.emplace_back(reg::car_config(k), 0u);

@@ -375,7 +375,7 @@ void test_reset_mid(TestContext& context) {
   }
   bench.set_traffic(traffic);
   bench.finish_apb();
-  if (bench.read(reg::kId) != 0x4B434601) bench.fail("ID wrong after reset");
+  if (bench.read(reg::kId) != reg::kIdValue) bench.fail("ID wrong after reset");
 
   // The rest of that window runs with the reset context, then a new setup
   second.run_windows();
@@ -639,28 +639,29 @@ struct ResetValue {
 
 void check_reset_values(Bench& bench) {
   const kcf::Config& config = bench.config();
-  const uint32_t build = config.lanes | (config.iterations << 4) |
-                         (config.generators << 8) | (config.carriers << 12) |
-                         (config.slots << 16);
+  const uint32_t build = config.lanes | (config.iterations << reg::kBuildIterationsShift) |
+                         (config.generators << reg::kBuildGeneratorsShift) |
+                         (config.carriers << reg::kBuildCarriersShift) |
+                         (config.slots << reg::kBuildSlotsShift);
   std::vector<ResetValue> values = {
-      {reg::kId, 0x4B434601},          {reg::kBuild, build},
+      {reg::kId, reg::kIdValue},                   {reg::kBuild, build},
       {reg::kLatency, static_cast<uint32_t>(config.latency)},
-      {reg::kCtrl, 0},                 {reg::kStatus, 0},
-      {reg::kFlags, 0},                {reg::kDpEnable, 0},
-      {reg::kDpThreshold, 0x8000},     {reg::kDpGuard, 16},
-      {reg::kActEnable, 0},            {reg::kActThreshold, 0x8000},
-      {reg::kActGuard, 16},            {reg::kFairStep, 0x2000},
-      {reg::kFairFloor, 0xE000},       {reg::kFairCeiling, 0x2000},
-      {reg::kProtoAddr, 0},            {reg::kPulseCenter, 0},
-      {reg::kWindowCount, 0},          {reg::kResidualLast, 0},
+      {reg::kCtrl, 0},                             {reg::kStatus, 0},
+      {reg::kFlags, 0},                            {reg::kDpEnable, 0},
+      {reg::kDpThreshold, reg::kThresholdReset},   {reg::kDpGuard, reg::kGuardReset},
+      {reg::kActEnable, 0},                        {reg::kActThreshold, reg::kThresholdReset},
+      {reg::kActGuard, reg::kGuardReset},          {reg::kFairStep, reg::kFairStepReset},
+      {reg::kFairFloor, reg::kFairFloorReset},     {reg::kFairCeiling, reg::kFairCeilingReset},
+      {reg::kProtoAddr, 0},                        {reg::kPulseCenter, 0},
+      {reg::kWindowCount, 0},                      {reg::kResidualLast, 0},
       {reg::kResidualTotal, 0}};
   for (int k = 0; k < config.carriers; ++k) {
     values.push_back({reg::car_offset(k), 0});
     values.push_back({reg::car_config(k), 0});
-    values.push_back({reg::car_budget(k), 0x1000});
+    values.push_back({reg::car_budget(k), reg::kBudgetReset});
     values.push_back({reg::act_offset(k), 0});
     values.push_back({reg::act_config(k), 0});
-    values.push_back({reg::act_budget(k), 0x1000});
+    values.push_back({reg::act_budget(k), reg::kBudgetReset});
     values.push_back({reg::car_power(k), 0});
     values.push_back({reg::car_evm(k), 0});
     values.push_back({reg::car_weight(k), 0});
@@ -775,7 +776,8 @@ void test_regs(TestContext& context) {
 
   // Carrier slot range
   if (config.slots < 16) {
-    const uint32_t beyond = 1u | (static_cast<uint32_t>(config.slots) << 8);
+    const uint32_t beyond =
+        reg::kConfigEnable | (static_cast<uint32_t>(config.slots) << reg::kSlotShift);
     expect_error(bench, bench.write(reg::car_config(1), beyond), "slot beyond the build");
     bench.read(reg::car_config(1));
   }
@@ -787,14 +789,14 @@ void test_regs(TestContext& context) {
   Setup setup;
   setup.carriers = {one_carrier(bench, 40, 60e6)};
   Scenario scenario(context, setup);
-  bench.write(reg::kProtoAddr, (1u << 8) | 120);
+  bench.write(reg::kProtoAddr, (1u << reg::kSlotShift) | 120);
   for (int n = 0; n < 10; ++n) bench.write(reg::kProtoData, any(rng));
   bench.read(reg::kProtoAddr);
-  bench.write(reg::kProtoAddr, (1u << 8) | 120);
+  bench.write(reg::kProtoAddr, (1u << reg::kSlotShift) | 120);
   for (int n = 0; n < 10; ++n) bench.read(reg::kProtoData);
   bench.read(reg::kProtoAddr);
   if (config.slots < 16) {
-    bench.write(reg::kProtoAddr, static_cast<uint32_t>(config.slots) << 8);
+    bench.write(reg::kProtoAddr, static_cast<uint32_t>(config.slots) << reg::kSlotShift);
     bool error = false;
     bench.read(reg::kProtoData, &error);
     expect_error(bench, error, "read of a slot beyond the build");
@@ -808,7 +810,7 @@ void test_regs(TestContext& context) {
   scenario.load_prototypes();
   scenario.program(setup);
   const int slot = scenario.slot_of(40);
-  bench.write(reg::kProtoAddr, static_cast<uint32_t>(slot) << 8);
+  bench.write(reg::kProtoAddr, static_cast<uint32_t>(slot) << reg::kSlotShift);
   expect_error(bench, bench.write(reg::kProtoData, 0x11112222), "write to a slot in use");
   expect_error(bench, bench.write(reg::slot_energy(slot), 77), "energy write to a slot in use");
   bench.read(reg::kProtoData);
@@ -851,7 +853,7 @@ void test_regs(TestContext& context) {
   Setup empty = setup;
   empty.carriers.clear();
   scenario.program(empty);
-  bench.write(reg::kProtoAddr, static_cast<uint32_t>(slot) << 8);
+  bench.write(reg::kProtoAddr, static_cast<uint32_t>(slot) << reg::kSlotShift);
   expect_error(bench, bench.write(reg::kProtoData, 0x3333), "write to a slot in force");
   bench.read(reg::kFlags);
 

@@ -73,7 +73,7 @@ void test_proto_reads(TestContext& context) {
   auto build = [&](const Setup& table, bool edge_cycle) {
     const uint64_t early = edge_cycle ? 0 : 1;
     scenario.program(table);
-    bench.write(reg::kProtoAddr, (slot << 8) | 100);
+    bench.write(reg::kProtoAddr, (slot << reg::kSlotShift) | 100);
     const uint32_t weight_before = bench.read(reg::car_weight(0));
     scenario.commit();
     const uint64_t a = bench.cycle();
