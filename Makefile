@@ -52,12 +52,16 @@ UNIT_DIRS := dv/unit/detect dv/unit/excess dv/unit/synth dv/unit/fair
 
 include dv/tests.mk
 
-.PHONY: unit $(UNIT_DIRS:%=unit-%)
+.PHONY: unit model_check $(UNIT_DIRS:%=unit-%)
 
-# Unit tests first, then the top-level tests of both builds
-test: unit
+# Unit tests and the model's own tests first, then the top-level tests of
+# both builds
+test: unit model_check
 
 unit: $(UNIT_DIRS:%=unit-%)
+
+model_check:
+	$(MAKE) --no-print-directory -C dv/model check
 
 $(UNIT_DIRS:%=unit-%): unit-%:
 	$(MAKE) --no-print-directory -C $* test_large test_small
