@@ -61,7 +61,8 @@ $(TB_SMALL_BIN): $(TB_DEPENDS)
 # Runs
 # -----------------------------------------------------------------------------
 
-.PHONY: tb_large tb_small test_large test_small test papr_study
+.PHONY: tb_large tb_small test_large test_small test papr_study papr_seeds \
+        papr_seeds_large papr_seeds_small
 
 tb_large: $(TB_LARGE_BIN)
 
@@ -84,3 +85,22 @@ test:
 papr_study: $(TB_LARGE_BIN) $(TB_SMALL_BIN)
 	$(TB_LARGE_BIN) +test=papr_full +estimate=16 +study=causes
 	$(TB_SMALL_BIN) +test=papr_full +estimate=16 +study=causes
+
+# PAPR of the model alone on 16 seeds that took no part in choosing the peak
+# rule, the levels or the reserve
+PAPR_SEEDS_TESTS := papr papr_full papr_mixed papr_edges
+PAPR_SEEDS_FIRST := 9000
+
+papr_seeds: papr_seeds_large papr_seeds_small
+
+papr_seeds_large papr_seeds_small: papr_seeds_%: $(TB_BUILD_DIR)/tb-%/kcf_tb
+	@mkdir -p $(TB_BUILD_DIR)/tb-$*/papr_seeds
+	@printf '%s\n' $(PAPR_SEEDS_TESTS) | xargs -P $(TB_JOBS) -I{} sh -c \
+	  '$< +test={} +estimate=16 +seed=$(PAPR_SEEDS_FIRST) \
+	    > $(TB_BUILD_DIR)/tb-$*/papr_seeds/{}.log 2>&1 || \
+	    { echo "{} ($*) failed, log $(TB_BUILD_DIR)/tb-$*/papr_seeds/{}.log"; exit 1; }'
+	@for test in $(PAPR_SEEDS_TESTS); do \
+	  echo "$$test ($*), seeds $(PAPR_SEEDS_FIRST) to $$(($(PAPR_SEEDS_FIRST) + 15))"; \
+	  grep -E '^  (mean .* drops|[0-9]+ of [0-9]+ runs without a drop)' \
+	    $(TB_BUILD_DIR)/tb-$*/papr_seeds/$$test.log; \
+	done
