@@ -45,8 +45,10 @@ Test list
 *********
 
 The tests are listed in the table below. Each runs in both builds on a fixed
-seed, and each can be run alone with ``make test_large TESTS=name`` or
-``make test_small TESTS=name``.
+seed. A top-level test can be run alone with ``make test_large TESTS=name`` or
+``make test_small TESTS=name``. The four unit tests are not top-level tests.
+They run with ``make unit``, or with ``make test_large test_small`` in their
+own folder under ``dv/unit`` (``dv/unit/detect`` for unit_detect).
 
 =================  ==============================================================
 Test               Purpose
@@ -88,11 +90,74 @@ papr_mixed         PAPR target on channels of 20 to 100 MHz across the band, no 
 papr_edges         PAPR target on two 100 MHz channels at the band edges, no drop
 =================  ==============================================================
 
-The model tests (``make -C dv/model check``) include ``injected_saturation``,
-which checks the injected energy of every window against the sum of the
-squared input-output differences computed by the test from its own input and
-the model's output, with saturated samples at a window edge and a marker that
-starts no window.
+The model tests (``make model_check``, which runs ``make -C dv/model check``)
+include ``injected_saturation``, which checks the injected energy of every
+window against the sum of the squared input-output differences computed by the
+test from its own input and the model's output, with saturated samples at a
+window edge and a marker that starts no window.
+
+*****************
+Runs and verdicts
+*****************
+
+``make test`` runs the unit tests and the model tests, and then the top-level
+tests of both builds. The top-level tests are started by ``dv/tb/run_tests.sh``,
+``TB_JOBS`` at a time, and each gets its verdict from its exit status and its
+log. The lines of a log are given in the table below.
+
+========================  ==================================================
+Line                      Content
+========================  ==================================================
+``TEST name build seed``  First line, with the build and the seed
+Two spaces, then text     A note, such as a measured figure or a count
+``MISS target text``      A target measurement outside its bound, with the
+                          figure. The test runs on.
+``ERROR text``            A failed check, after which the test ends
+``PASS name``             Verdict of a test with no miss and no error
+``FAIL name``             Verdict of any other test, last line
+========================  ==================================================
+
+An ERROR line covers every functional check. Among them are a mismatch
+against the model, an APB response or a port that breaks the protocol, a stop
+by the cycle watchdog, a pulse center off 1.0 and a test case that the
+stimulus did not reach. An assertion or a crash stops the run with its own
+message and no verdict line. The target measurements and their names on a MISS
+line are given in the table below.
+
+================  ===============================================================
+Target            Measurement
+================  ===============================================================
+``papr_bound``    Output PAPR at the 1e-4 point against the threshold
+``drops``         Dropped peaks in a PAPR test
+``evm_spread``    Largest over smallest EVM/budget
+``evm_estimate``  EVM estimate against the EVM that the testbench measures
+``double_error``  Output error against the double model, below signal power
+================  ===============================================================
+
+A test passes when it exits with status 0, prints ``PASS`` and has no MISS or
+ERROR line. A test that is listed in ``dv/known_failures.txt`` reports
+KNOWN-FAIL, and does not fail the run, only when its log reads as a finished
+run whose every failed check is a listed miss. The log must open with its TEST
+line and end with ``FAIL``, the exit status must be 1, every other line must
+be a note or a MISS line, and every MISS line must name a target that the list
+allows for that test. A listed test that breaks any of these rules is a
+failure, and the run script prints the rule that it broke. A mismatch, an
+assertion, a watchdog stop or a crash in a listed test therefore fails the
+run. Each line of the list holds the test name, with ``@large`` or ``@small``
+when only one build fails, the targets that the test may miss separated by
+commas, and the reason.
+
+The PAPR figures on held-out seeds (section Figures after the change) are
+printed by ``make papr_seeds``. It runs the model alone with ``+estimate=16``
+from seed 9000 for papr, papr_full, papr_mixed and papr_edges, in both builds
+or in one with ``make papr_seeds_large`` or ``make papr_seeds_small``. It runs
+outside CI.
+
+The register header ``sw/kcf_regs.h`` is compiled into the top-level
+testbench of each build (``dv/tb/kcf_tb_header.cpp``). Static assertions
+compare every register offset, field and reset value that the testbench uses
+with the testbench's own register map, which was written from the register
+map of the specification, so a header that drifts stops the build.
 
 ************
 Cover points
