@@ -82,7 +82,35 @@ constexpr uint32_t kFlagRefused    = 1u << 3;
 constexpr uint32_t kFlagSideband   = 1u << 4;
 constexpr uint32_t kFlagShort      = 1u << 5;
 constexpr uint32_t kFlagQuiet      = 1u << 6;
+
+constexpr uint32_t kBuildIterationsShift = 4;
+constexpr uint32_t kBuildGeneratorsShift = 8;
+constexpr uint32_t kBuildCarriersShift   = 12;
+constexpr uint32_t kBuildSlotsShift      = 16;
+constexpr uint32_t kConfigEnable         = 1u << 0;
+constexpr uint32_t kSlotShift            = 8;  // CAR_CONFIG and PROTO_ADDR
+
+constexpr uint32_t kIdValue          = 0x4B434601;
+constexpr uint32_t kThresholdReset   = 0x8000;
+constexpr uint32_t kGuardReset       = 16;
+constexpr uint32_t kFairStepReset    = 0x2000;
+constexpr uint32_t kFairFloorReset   = 0xE000;
+constexpr uint32_t kFairCeilingReset = 0x2000;
+constexpr uint32_t kBudgetReset      = 0x1000;
 }  // namespace reg
+
+// =============================================================================
+// Targets
+// =============================================================================
+
+// Names printed on MISS lines and listed in the known failures
+namespace target {
+constexpr const char* kPaprBound   = "papr_bound";
+constexpr const char* kDrops       = "drops";
+constexpr const char* kEvmSpread   = "evm_spread";
+constexpr const char* kEvmEstimate = "evm_estimate";
+constexpr const char* kDoubleError = "double_error";
+}  // namespace target
 
 // =============================================================================
 // Bench
@@ -162,7 +190,11 @@ class Bench {
   void check_pulse_center();
   void check_no_hazards();
 
+  // A failed check ends the test. A missed target is reported on a MISS line
+  // and the test runs on, so that the checks after it still run.
   [[noreturn]] void fail(const std::string& message);
+  void miss(const std::string& target, const std::string& message);
+  int misses() const { return misses_; }
   void note(const std::string& message) const;
 
  private:
@@ -240,6 +272,8 @@ class Bench {
   bool apb_error_ = false;
   uint32_t apb_rdata_ = 0;
   uint64_t apb_cycles_ = 0;
+
+  int misses_ = 0;
 };
 
 std::string hex(uint64_t value, int digits = 8);
