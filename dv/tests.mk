@@ -84,3 +84,25 @@ test:
 papr_study: $(TB_LARGE_BIN) $(TB_SMALL_BIN)
 	$(TB_LARGE_BIN) +test=papr_full +estimate=16 +study=causes
 	$(TB_SMALL_BIN) +test=papr_full +estimate=16 +study=causes
+
+# -----------------------------------------------------------------------------
+# Seed sweep
+# -----------------------------------------------------------------------------
+
+# Traffic, reset, register, swap and weight-loop tests on further fixed seeds,
+# outside CI. The testbench has no overall cycle limit, so each run is stopped
+# after SWEEP_LIMIT seconds and then fails as a hang.
+SWEEP_SEEDS ?= 3101 3202 3303 3404 3505 3606 3707 3808 3909 4010
+SWEEP_TESTS ?= smoke random full_scale burst reset_mid latency window_enable \
+               swap_in_flight regs recommit burst_all straddle reuse_stall \
+               proto_reads latency_all empty_commit stats_windows edge_cycles \
+               fair_backpressure fair_swap fair_corners fair_drift proto_release
+SWEEP_JOBS  ?= 2
+SWEEP_LIMIT ?= 1800
+
+.PHONY: sweep
+
+sweep: $(TB_LARGE_BIN) $(TB_SMALL_BIN)
+	@TESTS="$(SWEEP_TESTS)" SEEDS="$(SWEEP_SEEDS)" TIME_LIMIT=$(SWEEP_LIMIT) \
+	  JOBS=$(SWEEP_JOBS) nice bash $(TB_ROOT)/dv/tb/run_tests.sh \
+	  large $(TB_LARGE_BIN) small $(TB_SMALL_BIN)
