@@ -173,6 +173,61 @@ leaves to the test.
   update can meet in one cycle. The order is free there, so the model flags
   the case and no test depends on it.
 
+**********
+Seed sweep
+**********
+
+``make sweep`` runs 23 top-level tests in both builds on ten further fixed
+seeds, two runs at a time and with assertions on. The tests are smoke,
+random, full_scale, burst, reset_mid, latency, window_enable, swap_in_flight,
+regs, recommit, burst_all, straddle, reuse_stall, proto_reads, latency_all,
+empty_commit, stats_windows, edge_cycles, fair_backpressure, fair_swap,
+fair_corners, fair_drift and proto_release, and the seeds are 3101 to 4010
+in steps of 101 (``SWEEP_TESTS`` and ``SWEEP_SEEDS``). The PAPR, fairness,
+accuracy and EVM estimate tests are not swept. The testbench has no overall
+cycle limit, so each run is stopped after 1800 s (``SWEEP_LIMIT``) and then
+fails as a hang. The target fails on any failure and is not part of CI.
+
+The last sweep took 12 minutes on the shared build machine and passed
+442 of its 460 runs. No run stopped on an output mismatch against the
+model, an assertion, a protocol or reset check, the time limit or a crash, so
+the sweep found no data corruption and no hang. Every failure repeats on its
+seed, and the failures are listed in the table below.
+
+==============  =====  ======================  ==========================================
+Test            Build  Seeds                   Failure
+==============  =====  ======================  ==========================================
+fair_swap       Large  3202, 3505, 3707, 4010  EVM/budget spread of 1.163 to 1.177 in a
+                                               window after the swap, against the target
+                                               of 1.15. The output is bit-exact, and the
+                                               model alone gives the same spread
+                                               (``+estimate=1``). The largest spread of
+                                               a run is 1.152 on average over the ten
+                                               seeds in the large build, and at most
+                                               1.126 in the small build.
+latency         Large  3505                    Output beat 24096 valid 117 cycles after
+                                               input beat 24576 instead of 2. A sink
+                                               stall of the rough phase is still running
+                                               when the test checks the exact latency,
+                                               which the specification gives only with
+                                               ``m_axis_tready`` held high. The run
+                                               passes when the test ends the stall
+                                               first, as latency_all does.
+window_enable   Large  3404                    A commit request meets a weight update
+                                               whose start the specification leaves
+                                               open, and the model flags it.
+reset_mid       Both   3202, 3303, 3909        No pulse in flight at the reset, so the
+                                               test stops before it asserts reset.
+swap_in_flight  Large  3101, 3303, 3606, 3707  No window start can be placed just after
+                                               a last-iteration peak.
+burst_all       Small  3808, 3909              No generator of the second iteration is
+                                               reused on its first free beat.
+==============  =====  ======================  ==========================================
+
+The fair_swap runs miss the spread target in the model and the block alike. The other failures lie in the testbench, where the stimulus of
+the new seed did not reach its case, met a case that the specification
+leaves open, or left a sink stall running.
+
 *******************
 PAPR residual study
 *******************
