@@ -2,6 +2,7 @@ rtl/kcf_pkg.sv
 rtl/kcf_halfband_coef_pkg.sv
 rtl/kcf_excess_seed_pkg.sv
 rtl/kcf_nco_pkg.sv
+rtl/kcf_fair_loop_pkg.sv
 rtl/kcf_ram_1p.sv
 rtl/kcf_ram_1r1w.sv
 rtl/kcf_rst_sync.sv
@@ -28,6 +29,7 @@ rtl/kcf_fair_div.sv
 rtl/kcf_fair_acc.sv
 rtl/kcf_fair_split.sv
 rtl/kcf_fair_operand.sv
+rtl/kcf_fair_loop_dp.sv
 rtl/kcf_fair_loop.sv
 rtl/kcf_fair_math.sv
 rtl/kcf_fair.sv

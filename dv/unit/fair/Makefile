@@ -7,11 +7,13 @@ ROOT    := $(abspath ../../..)
 RTL     := $(ROOT)/rtl
 HERE    := $(abspath $(dir $(firstword $(MAKEFILE_LIST))))
 FAIR    := $(RTL)/kcf_pkg.sv \
+           $(RTL)/kcf_fair_loop_pkg.sv \
            $(RTL)/kcf_fair_log.sv \
            $(RTL)/kcf_fair_div.sv \
            $(RTL)/kcf_fair_acc.sv \
            $(RTL)/kcf_fair_split.sv \
            $(RTL)/kcf_fair_operand.sv \
+           $(RTL)/kcf_fair_loop_dp.sv \
            $(RTL)/kcf_fair_loop.sv \
            $(RTL)/kcf_fair_math.sv \
            $(RTL)/kcf_fair.sv

@@ -10,6 +10,7 @@ FAIR    := $(abspath $(HERE)/../fair)
 PKG     ?= $(RTL)/kcf_pkg.sv
 CTRL    := $(PKG) \
            $(RTL)/kcf_nco_pkg.sv \
+           $(RTL)/kcf_fair_loop_pkg.sv \
            $(RTL)/kcf_ram_1p.sv \
            $(RTL)/kcf_window.sv \
            $(RTL)/kcf_synth_dp.sv \
@@ -19,6 +20,7 @@ CTRL    := $(PKG) \
            $(RTL)/kcf_fair_acc.sv \
            $(RTL)/kcf_fair_split.sv \
            $(RTL)/kcf_fair_operand.sv \
+           $(RTL)/kcf_fair_loop_dp.sv \
            $(RTL)/kcf_fair_loop.sv \
            $(RTL)/kcf_fair_math.sv \
            $(RTL)/kcf_fair.sv \
