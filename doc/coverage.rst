@@ -131,6 +131,11 @@ kcf_window        51/51 (100%)           14/14 (100%)
 All               1487/1501 (99.1%)      610/619 (98.5%)
 ================  =====================  ===================
 
+The row of kcf_fair_loop was measured before the weight loop was split into
+kcf_fair_loop and kcf_fair_loop_dp, and it covers both. The split changed no
+logic, and the points that the row leaves uncovered now lie in
+kcf_fair_loop_dp. Coverage has not been measured again since the split.
+
 **********
 Exclusions
 **********
@@ -176,47 +181,47 @@ Uncovered points
 The points that no test reaches are listed in the table below, with the
 stimulus that would reach each of them.
 
-===============================================  ==============================================
-Point                                            Stimulus that would reach it
-===============================================  ==============================================
-kcf_excess, saturating arms of the correction    A unit_excess request with a center component
-                                                 beyond 1.8 x 2^16, neighbours that give the
-                                                 largest parabola scaling and T = 0. The top
-                                                 level cannot reach it, because detection
-                                                 samples stay within 2.55 of full scale. The
-                                                 arms end in a return, so they read zero even
-                                                 when taken.
-kcf_synth_dp, saturating arms of ``sat16``       None found. The weights of the carriers in use
-                                                 sum to 2^17, and prototype and oscillator
-                                                 magnitudes are at most one, so a coefficient
-                                                 stays within 2^14. A proof of that bound would
-                                                 make it an exclusion. The arms end in a
-                                                 return.
-kcf_fair, window term of ``term``                Taken by every test with peaks. The arm ends
-                                                 in a return, so it reads zero.
-kcf_fair, saturation of the window length        A window longer than 2^24 - 1 beats.
-kcf_fair_loop, three arms of ``accumulate``      Taken by every weight update. The arms end in
-                                                 a return, so they read zero.
-kcf_fair_loop, floor of ``clamp``                A log weight driven below FAIR_FLOOR, for
-                                                 example a carrier whose EVM stays far below
-                                                 its budget while the others exceed theirs.
-kcf_fair_loop, limits of the EVM estimate        An EVM estimate outside the Q8.8 range, which
-                                                 needs a carrier power or an injected noise at
-                                                 the end of its range, such as a carrier that
-                                                 reports a power of one LSB.
-kcf_fair_loop, limits of the controller error    A move about the midpoint beyond 2^22 in the
-                                                 units of the controller, that is carriers
-                                                 whose EVM-to-budget ratios lie very far apart.
-kcf_alloc, saturating arm of ``advance``         Not analysed yet. The arm holds a distance
-                                                 at its limit once no peak has been accepted
-                                                 or started for that long.
-kcf_regs, reset values of the levels             The function that forms the DP_LEVEL reset
-                                                 values runs only at elaboration. It is a
-                                                 candidate for an exclusion.
-kcf_stats, saturation of a total                 A total register reaching 2^32 - 1. This takes
-                                                 about 2^32 events and is out of reach of
-                                                 simulation.
-===============================================  ==============================================
+================================================  ==============================================
+Point                                             Stimulus that would reach it
+================================================  ==============================================
+kcf_excess, saturating arms of the correction     A unit_excess request with a center component
+                                                  beyond 1.8 x 2^16, neighbours that give the
+                                                  largest parabola scaling and T = 0. The top
+                                                  level cannot reach it, because detection
+                                                  samples stay within 2.55 of full scale. The
+                                                  arms end in a return, so they read zero even
+                                                  when taken.
+kcf_synth_dp, saturating arms of ``sat16``        None found. The weights of the carriers in use
+                                                  sum to 2^17, and prototype and oscillator
+                                                  magnitudes are at most one, so a coefficient
+                                                  stays within 2^14. A proof of that bound would
+                                                  make it an exclusion. The arms end in a
+                                                  return.
+kcf_fair, window term of ``term``                 Taken by every test with peaks. The arm ends
+                                                  in a return, so it reads zero.
+kcf_fair, saturation of the window length         A window longer than 2^24 - 1 beats.
+kcf_fair_loop_dp, three arms of ``accumulate``    Taken by every weight update. The arms end in
+                                                  a return, so they read zero.
+kcf_fair_loop_dp, floor of ``clamp``              A log weight driven below FAIR_FLOOR, for
+                                                  example a carrier whose EVM stays far below
+                                                  its budget while the others exceed theirs.
+kcf_fair_loop_dp, limits of the EVM estimate      An EVM estimate outside the Q8.8 range, which
+                                                  needs a carrier power or an injected noise at
+                                                  the end of its range, such as a carrier that
+                                                  reports a power of one LSB.
+kcf_fair_loop_dp, limits of the controller error  A move about the midpoint beyond 2^22 in the
+                                                  units of the controller, that is carriers
+                                                  whose EVM-to-budget ratios lie very far apart.
+kcf_alloc, saturating arm of ``advance``          Not analysed yet. The arm holds a distance
+                                                  at its limit once no peak has been accepted
+                                                  or started for that long.
+kcf_regs, reset values of the levels              The function that forms the DP_LEVEL reset
+                                                  values runs only at elaboration. It is a
+                                                  candidate for an exclusion.
+kcf_stats, saturation of a total                  A total register reaching 2^32 - 1. This takes
+                                                  about 2^32 events and is out of reach of
+                                                  simulation.
+================================================  ==============================================
 
 ************
 Cover points
@@ -304,5 +309,5 @@ Verilator 5.052 does not count an arm of an ``if`` or ``case`` inside a
 function when the arm ends in a ``return``. Such an arm reads zero however
 often it runs. This was confirmed on a small module. It affects ``saturate`` in kcf_excess
 and kcf_halfband, ``sat16`` in kcf_synth_dp, ``term`` in kcf_fair and
-``accumulate`` in kcf_fair_loop. Functions with one assignment per arm and a
+``accumulate`` in kcf_fair_loop_dp. Functions with one assignment per arm and a
 single return at the end are counted normally.

@@ -72,7 +72,8 @@ kcf_fair            Window measurement, power reports, bank records
 kcf_fair_tap        Input delay line and beat energy beside the output slice
 kcf_fair_acc        Wide sum in 24-bit parts with registered carries
 kcf_fair_split      Carrier split sum of each bank
-kcf_fair_loop       Estimate, weight step and commit placement
+kcf_fair_loop       Weight loop phases, logarithm and divider
+kcf_fair_loop_dp    Estimate, weight step and commit placement arithmetic
 kcf_fair_operand    Carrier sets, held window record, logarithm operands
 kcf_fair_log        Sequential base-2 logarithm
 kcf_fair_div        Sequential division by a carrier count
@@ -250,12 +251,15 @@ window start, and kcf_fair_operand copies it again, with D and L, when the
 update starts, because the next window can end while an update is still
 running.
 
-The sums of kcf_fair_loop are split in the same way, a 24-bit low part with
-its carry entering the high part one cycle later. The logarithm of every op
-after the first of a carrier starts in the last cycle of the op before, so each
-log sum has settled when it is read. The divider works on 28-bit sums, which
-hold every reachable carrier sum, and starts four cycles into its phase. None
-of this moves a result or an event by a cycle.
+kcf_fair_loop steps the weight loop through its phases, carriers and ops and
+runs the logarithm and the divider. kcf_fair_loop_dp holds the window record,
+the log sums and the values of every carrier, and acts on the phase, carrier
+and cycle that kcf_fair_loop presents. Its sums are split in the same way, a
+24-bit low part with its carry entering the high part one cycle later. The
+logarithm of every op after the first of a carrier starts in the last cycle of
+the op before, so each log sum has settled when it is read. The divider works
+on 28-bit sums, which hold every reachable carrier sum, and starts four cycles
+into its phase. None of this moves a result or an event by a cycle.
 
 **********
 Memories

@@ -351,6 +351,11 @@ rules, and the carrier test of row 32 moved into kcf_fair_operand. One control
 row (36) and two datapath rows (37 and 38) were drawn in their place and are
 killed by the tests that the table names.
 
+The weight loop was later split into kcf_fair_loop and kcf_fair_loop_dp. The
+lines of rows 35 and 37 moved unchanged into kcf_fair_loop_dp, so their rows
+now name that file and the new line numbers. Both rows were run again and
+unit_fair still kills them.
+
 Reassigned tests
 ================
 

@@ -184,4 +184,3 @@ Verification figures, each from the make target named:
 | Synthesis of the whole block | `make synth` of the large build was not completed on this RTL. A run was stopped by the machine running out of memory after 1 h 49 min. The small build was synthesized whole before the peak-rule and estimator changes, and the changed units were synthesized alone. |
 | Layout | `make pnr` has not passed. kcf_cancel and kcf_regs were stopped in detailed routing when the machine ran out of memory, with positive setup and hold slack after global routing. kcf_excess has 76,641 cells even in the small build and must be split into its submodules. kcf_cpg_gen, kcf_detect, kcf_synth and kcf_fair have not finished a run. |
 | Gate-level simulation | The small netlist leaves reset with every control output known (`make gate-x`), on a netlist of earlier RTL, before the pulse-write, peak-rule and estimator changes. The top-level test on the netlist (`make gate-sim`) did not finish its Verilator build. The reset check of the large netlist was not run, because no large netlist was completed. |
-| Size of the weight-loop controller | kcf_fair_loop has about 646 lines of logic, over the 600 at which a module is split. |
