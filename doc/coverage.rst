@@ -152,6 +152,8 @@ kcf_halfband, four sizing functions             ``depth_of``, ``slot_of``, ``acc
                                                 ``history_depth`` place the filter taps and
                                                 size the accumulator and the history. They run
                                                 only during elaboration.
+kcf_regs, ``level_reset``                       Constant function that forms the DP_LEVEL
+                                                reset values. It runs only during elaboration.
 kcf_halfband, saturating arms of ``saturate``   The odd-phase taps sum to 2.542 in magnitude,
                                                 so an odd detection sample stays within plus
                                                 and minus 2.55 and never reaches the 18-bit
@@ -207,12 +209,13 @@ kcf_fair_loop, limits of the EVM estimate        An EVM estimate outside the Q8.
 kcf_fair_loop, limits of the controller error    A move about the midpoint beyond 2^22 in the
                                                  units of the controller, that is carriers
                                                  whose EVM-to-budget ratios lie very far apart.
-kcf_alloc, saturating arm of ``advance``         Not analysed yet. The arm holds a distance
-                                                 at its limit once no peak has been accepted
-                                                 or started for that long.
-kcf_regs, reset values of the levels             The function that forms the DP_LEVEL reset
-                                                 values runs only at elaboration. It is a
-                                                 candidate for an exclusion.
+kcf_alloc, saturating arm of ``advance``         Taken by every test. The distances from the
+                                                 last accepted and the last started peak leave
+                                                 reset at their limit of 255 positions and stay
+                                                 there until such a peak arrives. They return
+                                                 to it after about 63 beats without one in the
+                                                 large build and 127 in the small. The arm ends
+                                                 in a return, so it reads zero.
 kcf_stats, saturation of a total                 A total register reaching 2^32 - 1. This takes
                                                  about 2^32 events and is out of reach of
                                                  simulation.
@@ -302,7 +305,9 @@ the code that only those tests reach counts as uncovered.
 
 Verilator 5.052 does not count an arm of an ``if`` or ``case`` inside a
 function when the arm ends in a ``return``. Such an arm reads zero however
-often it runs. This was confirmed on a small module. It affects ``saturate`` in kcf_excess
-and kcf_halfband, ``sat16`` in kcf_synth_dp, ``term`` in kcf_fair and
-``accumulate`` in kcf_fair_loop. Functions with one assignment per arm and a
-single return at the end are counted normally.
+often it runs. This was confirmed on a small module and on kcf_alloc alone,
+where the distances stayed at 255 for 40 enabled beats after reset while the
+saturating arm of ``advance`` read zero. It affects ``saturate`` in
+kcf_excess and kcf_halfband, ``sat16`` in kcf_synth_dp, ``term`` in kcf_fair,
+``accumulate`` in kcf_fair_loop and ``advance`` in kcf_alloc. Functions with
+one assignment per arm and a single return at the end are counted normally.
