@@ -10,10 +10,12 @@ FV_DIR       := $(FV_ROOT)/dv/formal
 FV_BUILD_DIR ?= $(FV_ROOT)/build/formal
 FV_JOBS      ?= $(shell n=$$(nproc); echo $$(( n > 4 ? n / 2 : 2 )))
 
-# One run per proof file and task, named file.task
-FV_RUNS := kcf_alloc.large kcf_alloc.small kcf_alloc.large_second kcf_alloc.small_second \
-           kcf_alloc.cover kcf_alloc.cover_second \
-           kcf_cpg.large kcf_cpg.small kcf_cpg.cover_large kcf_cpg.cover_small
+# One run per proof file and task, named file.task. The two long cover runs
+# come first, so that they start at once and the short runs fill the other
+# jobs beside them.
+FV_RUNS := kcf_alloc.cover kcf_cpg.cover_small \
+           kcf_alloc.large kcf_alloc.small kcf_alloc.large_second kcf_alloc.small_second \
+           kcf_alloc.cover_second kcf_cpg.large kcf_cpg.small kcf_cpg.cover_large
 
 FV_TOOLS := sby yosys yosys-smtbmc yices-smt2 bitwuzla verilator slang
 
