@@ -89,7 +89,9 @@ with ``make coverage`` on every top-level test that passes (29 in the large
 build and 27 in the small) and with the unit testbenches of detection,
 correction, the control cluster and the weight loop. The known failures
 (fairness in both builds, papr_mixed and papr_edges in the small build) did
-not contribute. The run took 246 s from clean on an otherwise idle machine.
+not contribute. The run took 343 s on a shared, heavily loaded machine. Its
+instrumented models had been built beforehand, one at a time with two compile
+jobs, so the time is that of the test runs and the report.
 
 ================  =====================  ===================
 Module            Lines                  Branches
@@ -120,7 +122,7 @@ kcf_iteration     3/3 (100%)             2/2 (100%)
 kcf_ram_1p        1/1 (100%)             4/4 (100%)
 kcf_ram_1r1w      2/2 (100%)             4/4 (100%)
 kcf_recip         13/13 (100%)           10/10 (100%)
-kcf_regs          171/174 (98.3%)        60/62 (96.8%)
+kcf_regs          171/171 (100%)         60/60 (100%)
 kcf_rsqrt         13/13 (100%)           12/12 (100%)
 kcf_rst_sync      1/1 (100%)             2/2 (100%)
 kcf_stats         83/83 (100%)           11/12 (91.7%)
@@ -128,7 +130,7 @@ kcf_synth         60/60 (100%)           34/34 (100%)
 kcf_synth_dp      108/110 (98.2%)        23/24 (95.8%)
 kcf_top           6/6 (100%)             4/4 (100%)
 kcf_window        51/51 (100%)           14/14 (100%)
-All               1487/1501 (99.1%)      610/619 (98.5%)
+All               1487/1498 (99.3%)      610/617 (98.9%)
 ================  =====================  ===================
 
 **********
@@ -137,7 +139,7 @@ Exclusions
 
 A point is excluded only when no stimulus can reach it. The exclusions are
 kept in ``dv/coverage_waivers.txt``, one per line with the source line it
-applies to, and they are listed in the table below. Together they remove 30
+applies to, and they are listed in the table below. Together they remove 34
 points.
 
 ==============================================  ==============================================
