@@ -89,7 +89,9 @@ with ``make coverage`` on every top-level test that passes (29 in the large
 build and 27 in the small) and with the unit testbenches of detection,
 correction, the control cluster and the weight loop. The known failures
 (fairness in both builds, papr_mixed and papr_edges in the small build) did
-not contribute. The run took 246 s from clean on an otherwise idle machine.
+not contribute. The run took 343 s on a shared, heavily loaded machine. Its
+instrumented models had been built beforehand, one at a time with two compile
+jobs, so the time is that of the test runs and the report.
 
 ================  =====================  ===================
 Module            Lines                  Branches
@@ -120,7 +122,7 @@ kcf_iteration     3/3 (100%)             2/2 (100%)
 kcf_ram_1p        1/1 (100%)             4/4 (100%)
 kcf_ram_1r1w      2/2 (100%)             4/4 (100%)
 kcf_recip         13/13 (100%)           10/10 (100%)
-kcf_regs          171/174 (98.3%)        60/62 (96.8%)
+kcf_regs          171/171 (100%)         60/60 (100%)
 kcf_rsqrt         13/13 (100%)           12/12 (100%)
 kcf_rst_sync      1/1 (100%)             2/2 (100%)
 kcf_stats         83/83 (100%)           11/12 (91.7%)
@@ -128,7 +130,7 @@ kcf_synth         60/60 (100%)           34/34 (100%)
 kcf_synth_dp      108/110 (98.2%)        23/24 (95.8%)
 kcf_top           6/6 (100%)             4/4 (100%)
 kcf_window        51/51 (100%)           14/14 (100%)
-All               1487/1501 (99.1%)      610/619 (98.5%)
+All               1487/1498 (99.3%)      610/617 (98.9%)
 ================  =====================  ===================
 
 The row of kcf_fair_loop was measured before the weight loop was split into
@@ -142,7 +144,7 @@ Exclusions
 
 A point is excluded only when no stimulus can reach it. The exclusions are
 kept in ``dv/coverage_waivers.txt``, one per line with the source line it
-applies to, and they are listed in the table below. Together they remove 30
+applies to, and they are listed in the table below. Together they remove 34
 points.
 
 ==============================================  ==============================================
@@ -157,6 +159,8 @@ kcf_halfband, four sizing functions             ``depth_of``, ``slot_of``, ``acc
                                                 ``history_depth`` place the filter taps and
                                                 size the accumulator and the history. They run
                                                 only during elaboration.
+kcf_regs, ``level_reset``                       Constant function that forms the DP_LEVEL
+                                                reset values. It runs only during elaboration.
 kcf_halfband, saturating arms of ``saturate``   The odd-phase taps sum to 2.542 in magnitude,
                                                 so an odd detection sample stays within plus
                                                 and minus 2.55 and never reaches the 18-bit
@@ -212,12 +216,13 @@ kcf_fair_loop_dp, limits of the EVM estimate      An EVM estimate outside the Q8
 kcf_fair_loop_dp, limits of the controller error  A move about the midpoint beyond 2^22 in the
                                                   units of the controller, that is carriers
                                                   whose EVM-to-budget ratios lie very far apart.
-kcf_alloc, saturating arm of ``advance``          Not analysed yet. The arm holds a distance
-                                                  at its limit once no peak has been accepted
-                                                  or started for that long.
-kcf_regs, reset values of the levels              The function that forms the DP_LEVEL reset
-                                                  values runs only at elaboration. It is a
-                                                  candidate for an exclusion.
+kcf_alloc, saturating arm of ``advance``          Taken by every test. The distances from the
+                                                  last accepted and the last started peak leave
+                                                  reset at their limit of 255 positions and stay
+                                                  there until such a peak arrives. They return
+                                                  to it after about 63 beats without one in the
+                                                  large build and 127 in the small. The arm ends
+                                                  in a return, so it reads zero.
 kcf_stats, saturation of a total                  A total register reaching 2^32 - 1. This takes
                                                   about 2^32 events and is out of reach of
                                                   simulation.
@@ -307,7 +312,10 @@ the code that only those tests reach counts as uncovered.
 
 Verilator 5.052 does not count an arm of an ``if`` or ``case`` inside a
 function when the arm ends in a ``return``. Such an arm reads zero however
-often it runs. This was confirmed on a small module. It affects ``saturate`` in kcf_excess
-and kcf_halfband, ``sat16`` in kcf_synth_dp, ``term`` in kcf_fair and
-``accumulate`` in kcf_fair_loop_dp. Functions with one assignment per arm and a
-single return at the end are counted normally.
+often it runs. This was confirmed on a small module and on kcf_alloc alone,
+where the distances stayed at 255 for 40 enabled beats after reset while the
+saturating arm of ``advance`` read zero. It affects ``saturate`` in
+kcf_excess and kcf_halfband, ``sat16`` in kcf_synth_dp, ``term`` in kcf_fair,
+``accumulate`` in kcf_fair_loop_dp and ``advance`` in kcf_alloc. Functions
+with one assignment per arm and a single return at the end are counted
+normally.
