@@ -13,6 +13,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 SLACK_LINE = re.compile(r"^(\w+)\s+(setup|hold)\s+(-?\d+(?:\.\d+)?)$")
+SCOPES = ("whole", "reduced", "submodule", "shell")
 
 
 class ReportError(Exception):
@@ -42,6 +43,20 @@ def read_run(path):
     if len(fields) != 3:
         raise ReportError(f"{path} does not hold a commit, top and build")
     return fields
+
+
+def read_setting(text, name, default):
+    match = re.search(rf"^PNR_{name}\s*[:?]?=\s*(\S+)\s*$", text, re.M)
+    return match[1] if match else default
+
+
+def read_scope(path, name):
+    text = read_text(path)
+    unit = read_setting(text, "UNIT", name)
+    scope = read_setting(text, "SCOPE", "whole")
+    if scope not in SCOPES:
+        raise ReportError(f"{path}: unknown scope '{scope}'")
+    return unit, scope
 
 
 def read_slack(path):
@@ -74,12 +89,13 @@ def read_unrouted(path):
 # -----------------------------------------------------------------------------
 
 
-def unit_row(out, name):
+def unit_row(out, settings, name):
     folder = out / name
     base = Path("asap7") / name / "base"
     logs = folder / "logs" / base
     reports = folder / "reports" / base
 
+    unit, scope = read_scope(settings / f"{name}.mk", name)
     commit, top, build = read_run(folder / "run.txt")
     finish = logs / "6_report.json"
     metric = lambda key: read_metric(finish, "finish__design__" + key)
@@ -91,8 +107,8 @@ def unit_row(out, name):
     slack = read_slack(reports / "6_corners.rpt")
     unrouted = read_unrouted(reports / "6_corners.rpt")
 
-    row = [name, top, build, commit, f"{cells:,}", str(macros), f"{area:,.0f}",
-           f"{100 * utilization:.0f}%"]
+    row = [name, unit, scope, top, build, commit]
+    row += [f"{cells:,}", str(macros), f"{area:,.0f}", f"{100 * utilization:.0f}%"]
     row += [f"{slack[corner, check]:.1f}" for corner in CORNERS for check in CHECKS]
     row += [str(unrouted), str(drc)]
     passed = unrouted == 0 and drc == 0 and min(slack.values()) >= 0
@@ -107,10 +123,12 @@ def unit_row(out, name):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=Path, default=Path("build/pnr"))
+    parser.add_argument("--settings", type=Path, default=Path("syn/pnr"))
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
 
-    header = ["Run", "Top", "Build", "Commit", "Cells", "Macros", "Area um2", "Util"]
+    header = ["Run", "Unit", "Scope", "Top", "Build", "Commit"]
+    header += ["Cells", "Macros", "Area um2", "Util"]
     header += [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
     header += ["Unrouted", "DRC"]
 
@@ -118,7 +136,7 @@ def main():
     failed = []
     for name in args.runs:
         try:
-            row, passed = unit_row(args.out, name)
+            row, passed = unit_row(args.out, args.settings, name)
         except (ReportError, ValueError) as error:
             failed.append(f"{name}: {error}")
             continue

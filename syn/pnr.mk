@@ -4,7 +4,8 @@
 # =============================================================================
 
 PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
-             kcf_synth kcf_fair kcf_excess kcf_detect
+             kcf_synth kcf_fair \
+             kcf_excess_mul kcf_excess_recip kcf_excess_rsqrt
 PNR_OUT   ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 
@@ -24,7 +25,8 @@ pnr-report:
 # Unit runs
 # -----------------------------------------------------------------------------
 
-# A run file may set its own top and build
+# A run file may set its own top and build. Its unit and scope are read by
+# the report only.
 pnr_setting = $(or $(shell sed -n 's/^PNR_$(2) *[:?]*= *//p' syn/pnr/$(1).mk),$(3))
 
 # The commit, top and build are written before the run, so that the table can

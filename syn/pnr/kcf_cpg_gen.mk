@@ -2,3 +2,6 @@
 # kcf_cpg_gen.mk
 # Layout run of one pulse generator
 # =============================================================================
+
+PNR_UNIT  = kcf_cpg
+PNR_SCOPE = submodule

@@ -1,7 +1,8 @@
 # =============================================================================
-# kcf_excess.mk
-# Layout run of the correction unit, small build
+# kcf_excess_rsqrt.mk
+# Layout run of the correction reciprocal square root
 # =============================================================================
 
-# The large build is about 65,000 cells, too many for one run
-PNR_BUILD = small
+PNR_UNIT  = kcf_excess
+PNR_SCOPE = submodule
+PNR_TOP   = kcf_rsqrt

@@ -1,7 +1,8 @@
 # =============================================================================
-# kcf_detect.mk
-# Layout run of the peak detector, small build
+# kcf_excess_recip.mk
+# Layout run of the correction reciprocal
 # =============================================================================
 
-# The large build is about 123,000 cells, too many for one run
-PNR_BUILD = small
+PNR_UNIT  = kcf_excess
+PNR_SCOPE = submodule
+PNR_TOP   = kcf_recip
