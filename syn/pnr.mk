@@ -4,7 +4,7 @@
 # =============================================================================
 
 PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
-             kcf_synth kcf_fair_math kcf_fair_shell \
+             kcf_synth kcf_fair_math kcf_fair_shell kcf_fair_loop \
              kcf_excess_mul kcf_excess_recip kcf_excess_rsqrt \
              kcf_excess_front kcf_excess_back \
              kcf_detect_guard kcf_detect_halfband kcf_detect_front kcf_detect_back
