@@ -303,8 +303,9 @@ Layout
 
 Each unit is placed and routed on its own with the stock OpenROAD flow in the
 ASAP7 PDK, because the block is far larger than the flow can route in one run.
-``make pnr`` runs every unit in turn and then prints the table of results with
-``scripts/pnr_report.py``. ``make pnr-unit-<run>`` runs one unit, and
+``make pnr`` takes every run through the flow in turn and then prints the table
+of results with ``scripts/pnr_report.py``. ``make pnr-unit-<run>`` takes one
+run through the flow, and
 ``make pnr-report`` prints the table of the runs that are present. The flow is
 found through ``FLOW_HOME`` and is not part of CI.
 
@@ -313,37 +314,163 @@ Runs
 
 Every run uses the same settings, ``syn/pnr/config.mk``, and the same
 constraints, ``syn/pnr/kcf.sdc``. A run is named after a file
-``syn/pnr/<run>.mk``, which holds what sets the run apart: its top module
-(``PNR_TOP``, default the run name), its build (``PNR_BUILD``, default large)
-and any top-level parameters. The runs of ``make pnr`` are listed in the table
-below.
+``syn/pnr/<run>.mk``, which holds what sets the run apart. The settings that a
+run file can give are listed in the table below.
 
-=============  ================  =====  =======================================
-Run            Top               Build  Contents
-=============  ================  =====  =======================================
-kcf_alloc      kcf_alloc         Large  Peak allocator
-kcf_cancel     kcf_cancel        Large  Last cancellation stage with its delay
-                                        line and residual counter
-                                        (``IS_LAST`` = 1)
-kcf_regs       kcf_regs          Large  Registers, carrier tables and
-                                        statistics
-kcf_cpg_gen    kcf_cpg_gen       Large  One pulse generator with its pulse
-                                        memories
-kcf_cpg_sum    kcf_cpg_sum       Large  One lane sum over the eight generators
-kcf_synth      kcf_synth         Large  Pulse synthesis with its prototype
-                                        memory
-kcf_fair       kcf_fair          Large  Fairness loop
-kcf_excess     kcf_excess        Small  Correction, at the reduced size
-kcf_detect     kcf_detect        Small  Peak detection, at the reduced size
-=============  ================  =====  =======================================
+==========================  ==============  ===================================
+Setting                     Default         Meaning
+==========================  ==============  ===================================
+``PNR_TOP``                 Run name        Top module
+``PNR_BUILD``               ``large``       Build whose file list is read
+``VERILOG_TOP_PARAMS``      None            Parameters of the top module
+``PNR_UNIT``                Run name        Unit that the run belongs to
+``PNR_SCOPE``               ``whole``       Part of the unit in the run
+``PNR_SHELL_CELLS``         None            Instances cut out of the top
+``PNR_SHELL_CUTS``          None            Registers at which the top is cut
+``PNR_SHELL_DROP``          None            Outputs dropped with their logic
+==========================  ==============  ===================================
+
+The scope of a run is one of those in the table below. The table of results
+names the unit and scope of every run.
+
+=============  ================================================================
+Scope          Contents of the run
+=============  ================================================================
+``whole``      The unit at the size of the large build
+``reduced``    The unit or one of its submodules at the size of the small build
+``submodule``  One submodule of the unit, with the parameters of its instance
+``shell``      Logic of the unit's own module or a part of it, without its
+               submodules
+=============  ================================================================
 
 A run of more than about 40,000 cells needs more memory than a shared machine
-can give (about 18 GB at 60,000 cells), so ``kcf_excess`` and ``kcf_detect``
-are given the small build. ``make pnr-unit-<run>`` stops after synthesis when
-the flow's netlist holds more than ``PNR_MAX_CELLS`` cells (default 40,000).
-The flow synthesizes without Booth encoding, so its cell counts are higher than
-those of ``make synth-units``. The rest of ``kcf_cpg`` is the generator and
-lane sum repeated, and the rest of ``kcf_ctrl`` is the window counter.
+can give (about 18 GB at 60,000 cells). ``make pnr-unit-<run>`` therefore
+stops after synthesis when the flow's netlist holds more than
+``PNR_MAX_CELLS`` cells (default 40,000). The flow synthesizes without Booth
+encoding, so its cell counts are higher than those of ``make synth-units``.
+A unit over this limit is laid out in parts. Each submodule runs with the
+parameters of its instance in the large build, or at the small build where it
+is still over the limit, and shell runs take the rest of the unit. The runs
+of ``make pnr`` are listed in the table below.
+
+===================  ==========  =========  ================  =====  ==========================
+Run                  Unit        Scope      Top               Build  Contents
+===================  ==========  =========  ================  =====  ==========================
+kcf_alloc            kcf_alloc   whole      kcf_alloc         Large  Peak allocator
+kcf_cancel           kcf_cancel  whole      kcf_cancel        Large  Last cancellation stage
+                                                                     with its delay line and
+                                                                     residual counter
+                                                                     (``IS_LAST`` = 1)
+kcf_regs             kcf_regs    whole      kcf_regs          Large  Registers, carrier tables
+                                                                     and statistics
+kcf_cpg_gen          kcf_cpg     submodule  kcf_cpg_gen       Large  One pulse generator with
+                                                                     its pulse memories
+kcf_cpg_sum          kcf_cpg     submodule  kcf_cpg_sum       Large  One lane sum over the
+                                                                     eight generators
+kcf_synth            kcf_synth   whole      kcf_synth         Large  Pulse synthesis with its
+                                                                     prototype memory
+kcf_fair_loop        kcf_fair    submodule  kcf_fair_loop     Large  Weight loop (``D_W`` = 58,
+                                                                     ``LEN_W`` = 24,
+                                                                     ``SPLIT_W`` = 44)
+kcf_fair_math        kcf_fair    submodule  kcf_fair_math     Large  Weight normalization
+kcf_fair_shell       kcf_fair    shell      kcf_fair          Large  Injected energy, bank
+                                                                     records, power reports
+                                                                     and update decision
+kcf_excess_mul       kcf_excess  submodule  kcf_excess_mul    Large  Multiplier ``u_q_mul``
+                                                                     (``A_W`` = 26,
+                                                                     ``B_W`` = 25)
+kcf_excess_recip     kcf_excess  submodule  kcf_recip         Large  Reciprocal
+kcf_excess_rsqrt     kcf_excess  submodule  kcf_rsqrt         Large  Reciprocal square root
+kcf_excess_front     kcf_excess  shell      kcf_excess        Large  Energies, parabola terms,
+                                                                     target and normalized
+                                                                     ``|a|``
+kcf_excess_back      kcf_excess  shell      kcf_excess        Large  Excess, square root
+                                                                     polynomial, gain and
+                                                                     correction
+kcf_detect_halfband  kcf_detect  reduced    kcf_halfband      Small  Interpolator, one lane
+                                                                     (``LATENCY`` = 21)
+kcf_detect_guard     kcf_detect  submodule  kcf_detect_guard  Large  Guard maximum tree
+                                                                     (``EVAL_DELAY`` = 1)
+kcf_detect_front     kcf_detect  shell      kcf_detect        Large  Window controls, power,
+                                                                     threshold, rise and
+                                                                     parabola tests
+kcf_detect_back      kcf_detect  shell      kcf_detect        Large  Local maximum line,
+                                                                     sample line,
+                                                                     qualification and
+                                                                     packing
+===================  ==========  =========  ================  =====  ==========================
+
+The units ``kcf_alloc``, ``kcf_cancel``, ``kcf_regs`` and ``kcf_synth`` each
+run whole, although the cell count of ``kcf_synth`` in the flow is not yet
+known (see the open runs below). ``kcf_cpg`` is laid out as one generator and
+one lane sum, and the rest of it is these two repeated. The rest of
+``kcf_ctrl`` is the window counter.
+
+Split units
+===========
+
+``kcf_excess`` has no build dependence, and its small build gives 76,641 cells
+in the flow. It is laid out as its reciprocal square root, its reciprocal, its
+widest multiplier and two shell runs. A shell of the whole remaining logic
+gives 40,175 cells, so it is cut at the registers of the zero test
+(``u_zero_q``) and of the leading zero count (``a_zeros_q``). The front run
+holds the logic up to the submodule inputs and these registers, and the back
+run the logic from there to the correction output. The two runs share only the
+input registers of the center sample and the first stages of the valid line.
+
+``kcf_detect`` is laid out as its interpolator, its guard tree and two shell
+runs. The interpolator of the large build gives 73,137 cells in the flow,
+because it holds two lanes of the half-band filter. It is therefore laid out
+at the small build, which holds one such lane with the same taps and widths.
+A shell of the rest gives 49,468 cells, so it is cut at the register of local
+maxima (``local_q``), between the parabola test and the line that waits for
+the guard test.
+
+``kcf_fair`` gives 63,842 cells in the flow. It is laid out as its weight
+loop, its weight normalization and a shell of the rest, which holds the
+injected energy, the bank records, the power reports and the update decision.
+
+The cell counts of the flow's synthesis for these runs are given in the table
+below. They were measured on the current RTL.
+
+===================  ======
+Run                  Cells
+===================  ======
+kcf_excess_mul       4,420
+kcf_excess_recip     9,312
+kcf_excess_rsqrt     12,525
+kcf_excess_front     20,204
+kcf_excess_back      20,532
+kcf_detect_halfband  38,104
+kcf_detect_guard     25,945
+kcf_detect_front     36,804
+kcf_detect_back      12,717
+kcf_fair_loop        34,564
+kcf_fair_math        6,536
+kcf_fair_shell       25,914
+===================  ======
+
+A shell run is synthesized with ``syn/pnr/shell.tcl`` as the flow's
+canonicalization hook (``SYNTH_CANONICALIZE_TCL``). The script removes each
+instance named in ``PNR_SHELL_CELLS`` and turns its pins into ports of the top,
+with the direction reversed. The clock pin is not turned into a port. The
+registers named in ``PNR_SHELL_CUTS`` drive a new output and are read from a
+new input, and the outputs named in ``PNR_SHELL_DROP`` are removed together
+with the logic that drives only them.
+
+Not covered
+-----------
+
+The following is not laid out in any run:
+
+* The three other multipliers of ``kcf_excess`` (``u_x_mul`` and ``u_x2_mul``
+  with 25 by 25 bits, ``u_thr_mul`` with 16 by 25 bits). They have the
+  structure of the laid-out multiplier with narrower operands.
+* The second interpolator lane of ``kcf_detect`` in the large build, and the
+  part of the input history that only the large build has.
+* Every path that crosses a cut as one path. Each side of a cut sees a port
+  with the delays of the block ports, so such a path is timed only as two
+  estimates.
 
 Settings
 ========
@@ -440,14 +567,12 @@ kcf_regs       Killed in the first iteration of detailed routing when the machin
                setup slack 455.8 ps, hold slack 38.5 ps.
 kcf_cpg_gen    Not finished. After clock tree synthesis:
                setup slack 225.6 ps, hold slack 15.1 ps (19,791 cells from synthesis).
-kcf_synth      Not run.
-kcf_fair       Not run.
-kcf_excess     Stopped after synthesis. The small build gives 76,641 cells in the
-               flow, so the unit needs runs of its submodules (``kcf_rsqrt``,
-               ``kcf_recip`` and the ``kcf_excess_mul`` multipliers) instead.
-kcf_detect     Not run. The small build has not been synthesized in the flow.
+kcf_synth      Not run. The flow's synthesis stops at its memory check, because the
+               sine table is read as two constant memories of 2048 x 17 bits. The
+               run file raises the check above them.
 =============  ========================================================================
 
-No setup or hold failure has been found in layout so far, so no failing path
-is listed. ``make pnr`` as a whole has not passed, and the gate-level
+The runs of the split units ``kcf_excess``, ``kcf_detect`` and ``kcf_fair``
+have not been placed yet. No setup or hold failure has been found in layout so far, so no
+failing path is listed. ``make pnr`` as a whole has not passed, and the gate-level
 simulation of a routed netlist has not been run.
