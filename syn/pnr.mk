@@ -4,7 +4,10 @@
 # =============================================================================
 
 PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
-             kcf_synth kcf_fair kcf_excess kcf_detect
+             kcf_synth kcf_fair_math kcf_fair_shell kcf_fair_loop \
+             kcf_excess_mul kcf_excess_recip kcf_excess_rsqrt \
+             kcf_excess_front kcf_excess_back \
+             kcf_detect_guard kcf_detect_halfband kcf_detect_front kcf_detect_back
 PNR_OUT   ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 
@@ -24,7 +27,8 @@ pnr-report:
 # Unit runs
 # -----------------------------------------------------------------------------
 
-# A run file may set its own top and build
+# A run file may set its own top and build. Its unit and scope are read by
+# the report only.
 pnr_setting = $(or $(shell sed -n 's/^PNR_$(2) *[:?]*= *//p' syn/pnr/$(1).mk),$(3))
 
 # The commit, top and build are written before the run, so that the table can
