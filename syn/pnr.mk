@@ -4,7 +4,7 @@
 # =============================================================================
 
 PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
-             kcf_synth kcf_fair kcf_excess kcf_detect
+             kcf_synth kcf_fair kcf_excess kcf_detect kcf_fair_tap kcf_window
 PNR_OUT   ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 
