@@ -404,12 +404,19 @@ kcf_detect_back      kcf_detect  shell      kcf_detect        Large  Local maxim
                                                                      sample line,
                                                                      qualification and
                                                                      packing
+kcf_fair_tap         kcf_top     submodule  kcf_fair_tap      Large  Input delay line and
+                                                                     injected energy of each
+                                                                     output beat
+kcf_window           kcf_ctrl    submodule  kcf_window        Large  Window sequencer
 ===================  ==========  =========  ================  =====  ==========================
 
 The units ``kcf_alloc``, ``kcf_cancel``, ``kcf_regs`` and ``kcf_synth`` are
-laid out whole. ``kcf_cpg`` is laid out as one generator and
-one lane sum, and the rest of it is these two repeated. The rest of
-``kcf_ctrl`` is the window counter.
+laid out whole, and so is ``kcf_fair_tap``, the injected-energy tap that
+``kcf_top`` holds beside the output slice. ``kcf_cpg`` is laid out as one generator
+and one lane sum, and the rest of it is these two repeated. ``kcf_ctrl`` holds
+``kcf_synth``, ``kcf_fair`` and the window sequencer ``kcf_window``, which
+has a run of its own. The two stream slices and the wiring of ``kcf_top`` and
+``kcf_iteration`` are in no run.
 
 Split units
 ===========
