@@ -125,6 +125,7 @@ void Bench::step() {
   if (power_fire) {
     const PowerBeat& beat = power_.front();
     model_->power_beat(beat.tid, beat.power, beat.last, cycle_);
+    record({PortKind::kPower, cycle_, beat.power, 0, 0, beat.tid, beat.last});
     power_.pop_front();
     power_valid_ = false;
   }
@@ -133,6 +134,7 @@ void Bench::step() {
   if (input_fire) {
     const InputBeat& beat = input_.front();
     model_->push_beat(beat.tdata, beat.marker, cycle_);
+    record({PortKind::kBeat, cycle_, beat.tdata, 0, 0, 0, beat.marker});
     accept_cycles_.push_back(cycle_);
     ++accepted_;
     if (!beat.report.empty()) {
@@ -151,12 +153,14 @@ void Bench::step() {
   // Output stream
   if (output_fire) {
     model_->output_taken(cycle_);
+    record({PortKind::kTaken, cycle_, 0, 0, 0, 0, false});
     observed_.push_back(ObservedBeat{delivered_, output_word, output_marker});
     output_words_.push_back(output_word);
     ++delivered_;
   }
 
   model_->advance(cycle_);
+  record({PortKind::kAdvance, cycle_, 0, 0, 0, 0, false});
   compare_outputs();
 }
 
@@ -287,6 +291,7 @@ void Bench::release_reset_now() {
   in_reset_ = false;
   edges_since_release_ = 0;
   model_->reset(cycle_);
+  record({PortKind::kReset, cycle_, 0, 0, 0, 0, false});
 }
 
 void Bench::reset(int low_cycles) {
@@ -343,6 +348,7 @@ void Bench::apb_complete(bool error, uint32_t rdata) {
   if (apb_write_) {
     const bool expected =
         model_->apb_write(apb_addr_, apb_wdata_, apb_strb_, cycle_);
+    record({PortKind::kWrite, cycle_, apb_wdata_, apb_addr_, apb_strb_, 0, false});
     if (expected != error) {
       fail("write " + hex(apb_wdata_) + " to " + hex(apb_addr_, 3) +
            " strobes " + hex(apb_strb_, 1) + ": pslverr expected " +
@@ -352,6 +358,7 @@ void Bench::apb_complete(bool error, uint32_t rdata) {
   }
 
   const kcf::ReadResult expected = model_->apb_read(apb_addr_, cycle_);
+  record({PortKind::kRead, cycle_, 0, apb_addr_, 0, 0, false});
   const uint32_t known = expected.known;
   const bool data_ok =
       ((rdata ^ expected.data) & known) == 0 ||
@@ -497,6 +504,49 @@ void Bench::check_no_hazards() {
   if (hazards.empty()) return;
   fail("stimulus meets a timing case the specification leaves open at cycle " +
        std::to_string(hazards.front().cycle) + ": " + hazards.front().what);
+}
+
+void Bench::record(const PortEvent& event) {
+  if (recording_) events_.push_back(event);
+}
+
+// The write of CTRL.COMMIT completes two cycles from now, and its request
+// comes in the cycle after
+bool Bench::commit_meets_open_case() {
+  if (!recording_) fail("port events not recorded for a trial commit");
+  kcf::Model trial(config_);
+  kcf::OutputBeat discard;
+  for (const PortEvent& event : events_) {
+    switch (event.kind) {
+      case PortKind::kReset:
+        trial.reset(event.cycle);
+        break;
+      case PortKind::kWrite:
+        trial.apb_write(event.addr, static_cast<uint32_t>(event.data), event.strb, event.cycle);
+        break;
+      case PortKind::kRead:
+        trial.apb_read(event.addr, event.cycle);
+        break;
+      case PortKind::kPower:
+        trial.power_beat(event.tid, static_cast<uint32_t>(event.data), event.flag, event.cycle);
+        break;
+      case PortKind::kBeat:
+        trial.push_beat(event.data, event.flag, event.cycle);
+        break;
+      case PortKind::kTaken:
+        trial.output_taken(event.cycle);
+        break;
+      case PortKind::kAdvance:
+        trial.advance(event.cycle);
+        break;
+    }
+    while (trial.pop_output(discard)) {
+    }
+  }
+  const size_t before = trial.hazards().size();
+  trial.apb_write(reg::kCtrl, reg::kCommit, 0xF, cycle_ + 2);
+  trial.advance(cycle_ + 4);
+  return trial.hazards().size() > before;
 }
 
 void Bench::fail(const std::string& message) {

@@ -190,6 +190,12 @@ class Bench {
   void check_pulse_center();
   void check_no_hazards();
 
+  // A commit written now, tried on a fresh model fed with every port event
+  // since recording began, so that a test can hold a commit off a case that
+  // the specification leaves open. Recording starts before the first reset.
+  void record_ports() { recording_ = true; }
+  bool commit_meets_open_case();
+
   // A failed check ends the test. A missed target is reported on a MISS line
   // and the test runs on, so that the checks after it still run.
   [[noreturn]] void fail(const std::string& message);
@@ -217,6 +223,18 @@ class Bench {
     uint64_t index;
     uint64_t tdata;
     bool marker;
+  };
+
+  enum class PortKind { kReset, kWrite, kRead, kPower, kBeat, kTaken, kAdvance };
+
+  struct PortEvent {
+    PortKind kind;
+    uint64_t cycle;
+    uint64_t data;
+    uint32_t addr;
+    uint32_t strb;
+    int tid;
+    bool flag;
   };
 
   void drive_inputs();
@@ -273,6 +291,10 @@ class Bench {
   uint32_t apb_rdata_ = 0;
   uint64_t apb_cycles_ = 0;
 
+  void record(const PortEvent& event);
+
+  bool recording_ = false;
+  std::vector<PortEvent> events_;
   int misses_ = 0;
 };
 

@@ -20,6 +20,7 @@ constexpr double kPi = 3.14159265358979323846;
 constexpr int kSpikeThreshold = 16384;  // 0.25 of full scale
 constexpr double kSpikeHeight = 0.6;
 constexpr uint64_t kPublishMargin = 8;
+constexpr int kBurstExtraWindows = 4;
 
 // The odd detection sample between two equal samples, from h_0
 constexpr double kOddGain = 2.0 * 83263.0 / 131072.0;
@@ -282,7 +283,7 @@ void test_burst_all(TestContext& context) {
   const int lanes = config.lanes;
   const int spacing = spike_spacing(config);
   const int per_busy = config.busy_beats * lanes / spacing;
-  const std::vector<uint64_t> lengths = {9000, 9400, 8800};
+  std::vector<uint64_t> lengths = {9000, 9400, 8800};
   uint64_t total = 0;
   for (uint64_t length : lengths) total += length;
   scenario.ensure_samples((total + 2 * kWindowBeats) * lanes);
@@ -311,6 +312,29 @@ void test_burst_all(TestContext& context) {
   StatsChecker checker(bench);
   size_t next_marker = 0;
   run_checked(scenario, checker, next_marker);
+
+  // Further windows of bursts until every iteration has reused a generator on
+  // its first free beat, because on some seeds a later iteration has no such
+  // reuse in the first three windows
+  auto all_reused = [&bench]() {
+    const std::vector<int> reuses = exact_reuses(bench);
+    return std::all_of(reuses.begin(), reuses.end(), [](int count) { return count > 0; });
+  };
+  int extra = 0;
+  while (!all_reused() && extra < kBurstExtraWindows) {
+    const uint64_t length = lengths[extra % 3];
+    scenario.ensure_samples((start + length + 2 * kWindowBeats) * lanes);
+    for (int k = 0; k < 3; ++k) {
+      place_burst(scenario, (start + 700 + 2400 * k) * lanes, per_busy + 8 + 5 * burst, spacing);
+      ++burst;
+    }
+    start += length;
+    lengths.push_back(length);
+    scenario.queue_window(length);
+    run_checked(scenario, checker, next_marker);
+    ++extra;
+  }
+  if (extra > 0) bench.note(std::to_string(extra) + " further windows of bursts");
   finish_checked(scenario, checker, next_marker, false);
 
   // Every iteration dropped peaks in every window, and the dropped counts of

@@ -317,6 +317,9 @@ void test_burst(TestContext& context) {
 // reset_mid
 // =============================================================================
 
+// Longest wait for a pulse in flight, well inside the build of three carriers
+constexpr uint64_t kResetWaitLimit = 1500;
+
 void test_reset_mid(TestContext& context) {
   Bench& bench = context.bench;
   bench.reset();
@@ -343,11 +346,29 @@ void test_reset_mid(TestContext& context) {
   bench.run(300);
   require(bench, (bench.read(reg::kStatus) & reg::kBuilding) != 0,
           "no build in progress");
-  int running = 0;
-  for (const kcf::StartEvent& start : bench.model().starts()) {
-    if (start.beat + bench.latency() > static_cast<int64_t>(bench.accepted())) {
-      ++running;
+  auto pulses_running = [&bench]() {
+    int running = 0;
+    for (const kcf::StartEvent& start : bench.model().starts()) {
+      if (start.beat + bench.latency() > static_cast<int64_t>(bench.accepted())) {
+        ++running;
+      }
     }
+    return running;
+  };
+
+  // Traffic runs on until a pulse is in flight, while the build lasts
+  int running = pulses_running();
+  uint64_t waited = 0;
+  while (running == 0 && waited < kResetWaitLimit && bench.input_pending() > 0) {
+    bench.step();
+    ++waited;
+    running = pulses_running();
+  }
+  if (waited > 0) {
+    bench.note("waited " + std::to_string(waited) + " cycles for a pulse in flight");
+    require(bench, (bench.read(reg::kStatus) & reg::kBuilding) != 0,
+            "no build in progress after the wait for a pulse");
+    running = pulses_running();
   }
   bench.note(std::to_string(running) + " pulses started within a latency of the reset");
   require(bench, running > 0, "no pulse in flight at the reset");
@@ -429,8 +450,10 @@ void test_latency(TestContext& context) {
   scenario.queue_window(kWindowBeats);
   scenario.run_windows();
 
-  // Flow restarts cleanly after the input runs dry
+  // Flow restarts cleanly after the input runs dry. A random stall can still
+  // be running, and exact latency holds only with the sink ready, so it ends.
   bench.set_traffic(Traffic{});
+  bench.end_stall();
   bench.run(50);
   const uint64_t restart = bench.accepted();
   scenario.queue_beats(3 * bench.latency());
@@ -453,8 +476,12 @@ void test_latency(TestContext& context) {
 // window_enable
 // =============================================================================
 
+constexpr uint64_t kCommitHoldStep = 128;
+constexpr uint64_t kCommitHoldLimit = 4096;
+
 void test_window_enable(TestContext& context) {
   Bench& bench = context.bench;
+  bench.record_ports();
   bench.reset();
   Setup setup;
   setup.carriers = random_carriers(bench, 2);
@@ -476,6 +503,21 @@ void test_window_enable(TestContext& context) {
     Setup next = setup;
     next.enable = (w % 2) == 0;
     scenario.program(next);
+
+    // A commit that would meet a weight update whose start is left open waits
+    // until a trial commit on the model meets no such case
+    uint64_t held = 0;
+    while (bench.commit_meets_open_case()) {
+      if (held >= kCommitHoldLimit) {
+        bench.fail("commit of window " + std::to_string(w) + " still meets an open case after " +
+                   std::to_string(held) + " cycles");
+      }
+      bench.run(kCommitHoldStep);
+      held += kCommitHoldStep;
+    }
+    if (held > 0) {
+      bench.note("commit " + std::to_string(w) + " held " + std::to_string(held) + " cycles");
+    }
     scenario.commit();
   }
   scenario.run_windows();
@@ -558,6 +600,10 @@ bool last_iteration_start(const std::vector<kcf::StartEvent>& starts, int iterat
   return false;
 }
 
+// Spans of the stream searched for a strobe placement, in beats
+constexpr int64_t kSwapSearchBeats = 4000;
+constexpr int kSwapSearchSpans = 4;
+
 void test_swap_in_flight(TestContext& context) {
   Bench& bench = context.bench;
   bench.reset();
@@ -574,30 +620,37 @@ void test_swap_in_flight(TestContext& context) {
   const uint64_t swap_beat = 1500;
 
   // Strobe placed just after a last-iteration peak of a reference run, and
-  // kept where the peak survives the move of the strobe
-  const int64_t search_first = kWindowBeats + 40;
-  const int64_t search_last = kWindowBeats + 4000;
-  const std::vector<kcf::StartEvent> reference =
-      replay_swap(scenario, swapped, swap_beat, search_last + 2000);
+  // kept where the peak survives the move of the strobe. The search moves on
+  // to later spans of the stream when a span gives no placement.
   uint64_t strobe = 0;
   int64_t peak_beat = -1;
   int tries = 0;
-  for (const kcf::StartEvent& start : reference) {
-    if (start.iteration != last || start.beat < search_first ||
-        start.beat > search_last || tries >= 30) {
-      continue;
+  int spans = 0;
+  for (; spans < kSwapSearchSpans && strobe == 0; ++spans) {
+    const int64_t search_first = kWindowBeats + kSwapSearchBeats * spans + 40;
+    const int64_t search_last = kWindowBeats + kSwapSearchBeats * (spans + 1);
+    const std::vector<kcf::StartEvent> reference =
+        replay_swap(scenario, swapped, swap_beat, search_last + 2000);
+    int span_tries = 0;
+    for (const kcf::StartEvent& start : reference) {
+      if (start.iteration != last || start.beat < search_first ||
+          start.beat > search_last || span_tries >= 30) {
+        continue;
+      }
+      ++span_tries;
+      const uint64_t candidate = static_cast<uint64_t>(start.beat) + 1;
+      const std::vector<kcf::StartEvent> moved =
+          replay_swap(scenario, swapped, swap_beat, candidate);
+      if (last_iteration_start(moved, last, start.beat - 1, start.beat, &peak_beat)) {
+        strobe = candidate;
+        break;
+      }
     }
-    ++tries;
-    const uint64_t candidate = static_cast<uint64_t>(start.beat) + 1;
-    const std::vector<kcf::StartEvent> moved =
-        replay_swap(scenario, swapped, swap_beat, candidate);
-    if (last_iteration_start(moved, last, start.beat - 1, start.beat, &peak_beat)) {
-      strobe = candidate;
-      break;
-    }
+    tries += span_tries;
   }
   require(bench, strobe != 0, "no strobe placement after " + std::to_string(tries) +
-                                  " tries");
+                                  " tries in " + std::to_string(spans) + " spans");
+  if (spans > 1) bench.note("strobe found in search span " + std::to_string(spans));
   bench.note("strobe at beat " + std::to_string(strobe) +
              ", last-iteration peak at beat " + std::to_string(peak_beat));
 
