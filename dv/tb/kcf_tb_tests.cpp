@@ -600,35 +600,22 @@ bool last_iteration_start(const std::vector<kcf::StartEvent>& starts, int iterat
   return false;
 }
 
-// Spans of the stream searched for a strobe placement, in beats
+// Spans of the stream searched for a strobe placement, in beats, and carrier
+// sets drawn before the search gives up
 constexpr int64_t kSwapSearchBeats = 4000;
 constexpr int kSwapSearchSpans = 4;
+constexpr int kSwapSetups = 4;
 
-void test_swap_in_flight(TestContext& context) {
-  Bench& bench = context.bench;
-  bench.reset();
-  const kcf::Config& config = bench.config();
-  const int last = config.iterations - 1;
-  Setup setup;
-  setup.carriers = random_carriers(bench, std::min(3, config.carriers));
-  setup.threshold_db = 5.5;
-  setup.guard = 6;
-  Scenario scenario(context, setup);
-  Setup swapped = setup;
-  swapped.carriers[0].offset_hz = -swapped.carriers[0].offset_hz * 0.5;
-  swapped.carriers[0].budget *= 1.5;
-  const uint64_t swap_beat = 1500;
-
-  // Strobe placed just after a last-iteration peak of a reference run, and
-  // kept where the peak survives the move of the strobe. The search moves on
-  // to later spans of the stream when a span gives no placement.
-  uint64_t strobe = 0;
-  int64_t peak_beat = -1;
-  int tries = 0;
-  int spans = 0;
-  for (; spans < kSwapSearchSpans && strobe == 0; ++spans) {
-    const int64_t search_first = kWindowBeats + kSwapSearchBeats * spans + 40;
-    const int64_t search_last = kWindowBeats + kSwapSearchBeats * (spans + 1);
+// Strobe placed just after a last-iteration peak of a reference run, and kept
+// where the peak survives the move of the strobe. The search moves on to later
+// spans of the stream when a span gives no placement. Returns zero when no
+// span gives one.
+uint64_t place_strobe(Scenario& scenario, const Setup& swapped, uint64_t swap_beat,
+                      int64_t* peak_beat, int* tries) {
+  const int last = scenario.bench().config().iterations - 1;
+  for (int span = 0; span < kSwapSearchSpans; ++span) {
+    const int64_t search_first = kWindowBeats + kSwapSearchBeats * span + 40;
+    const int64_t search_last = kWindowBeats + kSwapSearchBeats * (span + 1);
     const std::vector<kcf::StartEvent> reference =
         replay_swap(scenario, swapped, swap_beat, search_last + 2000);
     int span_tries = 0;
@@ -638,21 +625,54 @@ void test_swap_in_flight(TestContext& context) {
         continue;
       }
       ++span_tries;
+      ++*tries;
       const uint64_t candidate = static_cast<uint64_t>(start.beat) + 1;
       const std::vector<kcf::StartEvent> moved =
           replay_swap(scenario, swapped, swap_beat, candidate);
-      if (last_iteration_start(moved, last, start.beat - 1, start.beat, &peak_beat)) {
-        strobe = candidate;
-        break;
+      if (last_iteration_start(moved, last, start.beat - 1, start.beat, peak_beat)) {
+        if (span > 0) {
+          scenario.bench().note("strobe found in search span " + std::to_string(span + 1));
+        }
+        return candidate;
       }
     }
-    tries += span_tries;
+  }
+  return 0;
+}
+
+void test_swap_in_flight(TestContext& context) {
+  Bench& bench = context.bench;
+  bench.reset();
+  const kcf::Config& config = bench.config();
+  const int last = config.iterations - 1;
+  const uint64_t swap_beat = 1500;
+
+  // Carriers are drawn again when their peaks give no strobe placement,
+  // because some sets leave too few peaks to the last iteration
+  std::unique_ptr<Scenario> drawn;
+  Setup swapped;
+  uint64_t strobe = 0;
+  int64_t peak_beat = -1;
+  int tries = 0;
+  int setups = 0;
+  while (strobe == 0 && setups < kSwapSetups) {
+    Setup setup;
+    setup.carriers = random_carriers(bench, std::min(3, config.carriers));
+    setup.threshold_db = 5.5;
+    setup.guard = 6;
+    drawn = std::make_unique<Scenario>(context, setup);
+    swapped = setup;
+    swapped.carriers[0].offset_hz = -swapped.carriers[0].offset_hz * 0.5;
+    swapped.carriers[0].budget *= 1.5;
+    strobe = place_strobe(*drawn, swapped, swap_beat, &peak_beat, &tries);
+    ++setups;
   }
   require(bench, strobe != 0, "no strobe placement after " + std::to_string(tries) +
-                                  " tries in " + std::to_string(spans) + " spans");
-  if (spans > 1) bench.note("strobe found in search span " + std::to_string(spans));
+                                  " tries on " + std::to_string(setups) + " carrier sets");
+  if (setups > 1) bench.note("carrier set " + std::to_string(setups) + " placed the strobe");
   bench.note("strobe at beat " + std::to_string(strobe) +
              ", last-iteration peak at beat " + std::to_string(peak_beat));
+  Scenario& scenario = *drawn;
 
   // The run itself, under gaps and with a long stall after the strobe
   scenario.configure();
