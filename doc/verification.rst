@@ -253,45 +253,59 @@ accuracy and EVM estimate tests are not swept. The testbench has no overall
 cycle limit, so each run is stopped after 1800 s (``SWEEP_LIMIT``) and then
 fails as a hang. The target fails on any failure and is not part of CI.
 
-The last sweep took 12 minutes on the shared build machine and passed
-442 of its 460 runs. No run stopped on an output mismatch against the
+A seed can give stimulus that does not reach the case a test checks, or that
+meets a case the specification leaves open. Four tests then extend their
+stimulus within a bound and fail as not reaching their case when the bound is
+hit. The default seeds take none of these paths, so their runs are unchanged.
+The extensions are listed in the table below.
+
+==============  ==========================================  =====================
+Test            Extension                                   Bound
+==============  ==========================================  =====================
+reset_mid       Traffic runs on until a pulse is in flight  1500 cycles, and the
+                at the reset, and the build is checked to   build must still run
+                be still in progress
+swap_in_flight  Later spans of 4000 beats are searched for  Four spans on each of
+                a strobe placement, then new carriers are   four carrier sets
+                drawn
+burst_all       Further windows of bursts are queued until  Four windows
+                every iteration reuses a generator on its
+                first free beat
+window_enable   A commit is held while a trial commit on a  4096 cycles
+                model fed with the same port events meets
+                a weight update whose start is open
+==============  ==========================================  =====================
+
+The latency test also ends any random sink stall before it checks exact
+latency after the input runs dry, because the specification gives exact
+latency only with ``m_axis_tready`` held high.
+
+The last sweep took 8 minutes 49 seconds on the shared build machine and
+passed 456 of its 460 runs. No run stopped on an output mismatch against the
 model, an assertion, a protocol or reset check, the time limit or a crash, so
-the sweep found no data corruption and no hang. Every failure repeats on its
-seed, and the failures are listed in the table below.
+the sweep found no data corruption and no hang. The runs that took an
+extension are given in the table below.
 
-==============  =====  ======================  ==========================================
-Test            Build  Seeds                   Failure
-==============  =====  ======================  ==========================================
-fair_swap       Large  3202, 3505, 3707, 4010  EVM/budget spread of 1.163 to 1.177 in a
-                                               window after the swap, against the target
-                                               of 1.15. The output is bit-exact, and the
-                                               model alone gives the same spread
-                                               (``+estimate=1``). The largest spread of
-                                               a run is 1.152 on average over the ten
-                                               seeds in the large build, and at most
-                                               1.126 in the small build.
-latency         Large  3505                    Output beat 24096 valid 117 cycles after
-                                               input beat 24576 instead of 2. A sink
-                                               stall of the rough phase is still running
-                                               when the test checks the exact latency,
-                                               which the specification gives only with
-                                               ``m_axis_tready`` held high. The run
-                                               passes when the test ends the stall
-                                               first, as latency_all does.
-window_enable   Large  3404                    A commit request meets a weight update
-                                               whose start the specification leaves
-                                               open, and the model flags it.
-reset_mid       Both   3202, 3303, 3909        No pulse in flight at the reset, so the
-                                               test stops before it asserts reset.
-swap_in_flight  Large  3101, 3303, 3606, 3707  No window start can be placed just after
-                                               a last-iteration peak.
-burst_all       Small  3808, 3909              No generator of the second iteration is
-                                               reused on its first free beat.
-==============  =====  ======================  ==========================================
+==============  =====  ======================  ===================================
+Test            Build  Seeds                   Extension taken
+==============  =====  ======================  ===================================
+reset_mid       Both   3202, 3303, 3909        Waits of 66 to 680 cycles
+swap_in_flight  Large  3101, 3303, 3707        Placement in the second or third
+                                               span
+swap_in_flight  Large  3606                    Placement with the third carrier
+                                               set
+burst_all       Small  3808, 3909              One further window
+window_enable   Large  3404                    Last commit held 256 cycles
+==============  =====  ======================  ===================================
 
-The fair_swap runs miss the spread target in the model and the block alike. The other failures lie in the testbench, where the stimulus of
-the new seed did not reach its case, met a case that the specification
-leaves open, or left a sink stall running.
+The only failures are the fair_swap runs of the large build on seeds 3202,
+3505, 3707 and 4010. Each misses the EVM/budget spread target of 1.15 in one
+window after the swap, with spreads of 1.173, 1.164, 1.163 and 1.177. The
+output is bit-exact, and the model alone gives the same spreads
+(``+estimate=1``), so the miss lies in the algorithm of the weight loop and
+not in its implementation. The largest spread of a run after the swap is
+1.152 on average over the ten seeds in the large build, and at most 1.126 in
+the small build.
 
 *******************
 PAPR residual study
