@@ -61,7 +61,7 @@ formal-tools:
 
 # The bound checkers also run in simulation, so they must build there too
 formal-sva: formal-tools
-	cd $(FV_ROOT) && for define in "" "-DKCF_BUILD_SMALL"; do \
+	cd $(FV_ROOT) && for define in "" "-DKCF_BUILD_SMALL" "-DKCF_COVER_STEADY"; do \
 	  $(FV_LINT) $$define --top-module kcf_alloc_fv $(FV_ALLOC_SOURCES) || exit 1; \
 	  $(FV_LINT) $$define --top-module kcf_cpg_fv $(FV_CPG_SOURCES) || exit 1; \
 	  $(FV_SLANG) $$define --top kcf_alloc_fv $(FV_ALLOC_SOURCES) || exit 1; \

@@ -19,10 +19,7 @@ cover: depth 58
 cover: skip 55
 cover_second: mode cover
 cover_second: depth 16
-prove: timeout 600
-# The reuse points at step 57 alone take several minutes on a loaded machine
-cover: timeout 1200
-cover_second: timeout 600
+timeout 600
 
 [engines]
 prove: smtbmc bitwuzla
@@ -36,8 +33,8 @@ large: read_slang -D SYNTHESIS -D FORMAL --top kcf_alloc_fv kcf_pkg.sv kcf_alloc
 small: read_slang -D SYNTHESIS -D FORMAL -D KCF_BUILD_SMALL --top kcf_alloc_fv kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
 large_second: read_slang -D SYNTHESIS -D FORMAL --top kcf_alloc_fv -G ITERATION=1 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
 small_second: read_slang -D SYNTHESIS -D FORMAL -D KCF_BUILD_SMALL --top kcf_alloc_fv -G ITERATION=1 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
-cover: read_slang -D SYNTHESIS -D FORMAL --top kcf_alloc_fv -G GENERATORS=3 -G PULSE_BEATS=50 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
-cover_second: read_slang -D SYNTHESIS -D FORMAL --top kcf_alloc_fv -G GENERATORS=4 -G PULSE_BEATS=50 -G ITERATION=1 -G SECONDARY_COVERS=1 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D KCF_COVER_STEADY --top kcf_alloc_fv -G GENERATORS=3 -G PULSE_BEATS=50 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
+cover_second: read_slang -D SYNTHESIS -D FORMAL -D KCF_COVER_STEADY --top kcf_alloc_fv -G GENERATORS=4 -G PULSE_BEATS=50 -G ITERATION=1 -G SECONDARY_COVERS=1 kcf_pkg.sv kcf_alloc.sv kcf_alloc_props_fv.sv kcf_alloc_bind.sv kcf_alloc_fv.sv
 prep -top kcf_alloc_fv
 
 [files]

@@ -96,6 +96,18 @@ module kcf_alloc_fv #(
     end
   end
 
+  // The cover runs hold the reset released and the enable high after the
+  // first cycle, because their long traces take minutes with both inputs free.
+  // This only removes traces, and the proofs leave both inputs free.
+`ifdef KCF_COVER_STEADY
+  always_comb begin
+    if (started) begin
+      assume (rst_n);
+      assume (en);
+    end
+  end
+`endif
+
   // ---------------------------------------------------------------------------
   // Detector outputs
   // ---------------------------------------------------------------------------

@@ -27,8 +27,8 @@ smtbmc yices
 [script]
 large: read_slang -D SYNTHESIS -D FORMAL --top kcf_cpg_fv kcf_pkg.sv kcf_ram_1p.sv kcf_cpg_gen.sv kcf_cpg_sum.sv kcf_cpg.sv kcf_cpg_gen_props_fv.sv kcf_cpg_bind.sv kcf_cpg_fv.sv
 small: read_slang -D SYNTHESIS -D FORMAL -D KCF_BUILD_SMALL --top kcf_cpg_fv kcf_pkg.sv kcf_ram_1p.sv kcf_cpg_gen.sv kcf_cpg_sum.sv kcf_cpg.sv kcf_cpg_gen_props_fv.sv kcf_cpg_bind.sv kcf_cpg_fv.sv
-cover_large: read_slang -D SYNTHESIS -D FORMAL --top kcf_cpg_fv -G GENERATORS=2 kcf_pkg.sv kcf_ram_1p.sv kcf_cpg_gen.sv kcf_cpg_sum.sv kcf_cpg.sv kcf_cpg_gen_props_fv.sv kcf_cpg_bind.sv kcf_cpg_fv.sv
-cover_small: read_slang -D SYNTHESIS -D FORMAL -D KCF_BUILD_SMALL --top kcf_cpg_fv -G GENERATORS=2 kcf_pkg.sv kcf_ram_1p.sv kcf_cpg_gen.sv kcf_cpg_sum.sv kcf_cpg.sv kcf_cpg_gen_props_fv.sv kcf_cpg_bind.sv kcf_cpg_fv.sv
+cover_large: read_slang -D SYNTHESIS -D FORMAL -D KCF_COVER_STEADY --top kcf_cpg_fv -G GENERATORS=2 kcf_pkg.sv kcf_ram_1p.sv kcf_cpg_gen.sv kcf_cpg_sum.sv kcf_cpg.sv kcf_cpg_gen_props_fv.sv kcf_cpg_bind.sv kcf_cpg_fv.sv
+cover_small: read_slang -D SYNTHESIS -D FORMAL -D KCF_COVER_STEADY -D KCF_BUILD_SMALL --top kcf_cpg_fv -G GENERATORS=2 kcf_pkg.sv kcf_ram_1p.sv kcf_cpg_gen.sv kcf_cpg_sum.sv kcf_cpg.sv kcf_cpg_gen_props_fv.sv kcf_cpg_bind.sv kcf_cpg_fv.sv
 prep -top kcf_cpg_fv
 
 [files]
