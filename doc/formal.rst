@@ -32,10 +32,11 @@ the checkers, for example the number of enables since the last request of
 each generator.
 
 A harness per unit (``kcf_alloc_fv``, ``kcf_cpg_fv``) instantiates the unit,
-drives every input freely and states the environment as assumptions. The
-reset is asserted in the first cycle and is free afterwards, so a reset in
-mid-operation is part of every proof. The enable is free in every cycle, so
-every stall pattern is covered as well.
+drives every input freely and states the environment as assumptions. In the
+proofs the reset is asserted in the first cycle and is free afterwards, so a
+reset in mid-operation is part of every proof. The enable is free in every
+cycle, which covers every stall pattern as well. The cover runs restrict both
+inputs, as described under Cover points.
 
 The proofs are unbounded. SymbiYosys runs k-induction at depth 3, with
 bitwuzla for kcf_alloc and yices for kcf_cpg.
@@ -178,27 +179,33 @@ reservation holds.
 Results
 *******
 
-The proof runs of ``make formal`` are listed in the table below, with their
-run times on a shared machine. Every proof uses the configuration of its
-build, and every result holds for traces of any length. The kcf_alloc runs
-are made for the first iteration (ITERATION = 0) and for the second
-(ITERATION = 1), which stands for every later one because the rules differ
-only between the first iteration and the rest.
+The runs of ``make formal`` are listed in the table below, with their run
+times on a shared machine. Every proof uses the configuration of its build and
+holds for traces of any length. A cover run is listed as reached when every one
+of its cover points was reached. The kcf_alloc runs are made for the first
+iteration (ITERATION = 0) and for the second (ITERATION = 1), which stands for
+every later one because the rules differ only between the first iteration and
+the rest.
 
-=======================  ==============================  =========  ==================  ======  ======
-Run                      Configuration                   ITERATION  Mode                Result  Time
-=======================  ==============================  =========  ==================  ======  ======
-kcf_alloc.large          8 generators, B = 129, H = 179  0          induction, depth 3  proved  23 s
-kcf_alloc.small          6 generators, B = 255, H = 305  0          induction, depth 3  proved  17 s
-kcf_alloc.large_second   8 generators, B = 129, H = 179  1          induction, depth 3  proved  21 s
-kcf_alloc.small_second   6 generators, B = 255, H = 305  1          induction, depth 3  proved  16 s
-kcf_cpg.large            8 generators, B = 129           none       induction, depth 3  proved  3 s
-kcf_cpg.small            6 generators, B = 255           none       induction, depth 3  proved  3 s
-=======================  ==============================  =========  ==================  ======  ======
+=======================  ==============================  =========  ==================  =======  ======
+Run                      Configuration                   ITERATION  Mode                Result   Time
+=======================  ==============================  =========  ==================  =======  ======
+kcf_alloc.large          8 generators, B = 129, H = 179  0          induction, depth 3  proved   52 s
+kcf_alloc.small          6 generators, B = 255, H = 305  0          induction, depth 3  proved   32 s
+kcf_alloc.large_second   8 generators, B = 129, H = 179  1          induction, depth 3  proved   43 s
+kcf_alloc.small_second   6 generators, B = 255, H = 305  1          induction, depth 3  proved   33 s
+kcf_cpg.large            8 generators, B = 129           none       induction, depth 3  proved   7 s
+kcf_cpg.small            6 generators, B = 255           none       induction, depth 3  proved   5 s
+kcf_alloc.cover          3 generators, B = 51, H = 101   0          cover, depth 58     reached  40 s
+kcf_alloc.cover_second   4 generators, B = 51, H = 101   1          cover, depth 16     reached  7 s
+kcf_cpg.cover_large      2 generators, B = 129           none       cover, depth 134    reached  12 s
+kcf_cpg.cover_small      2 generators, B = 255           none       cover, depth 260    reached  52 s
+=======================  ==============================  =========  ==================  =======  ======
 
-The whole target, with the cover runs of the next section and the Verilator
-and slang checks of the property modules, took 640 s with two jobs in
-parallel on a heavily loaded machine. Every run passed.
+The whole target, with the Verilator and slang checks of the property
+modules, took 82 s with four jobs in parallel on a loaded machine (load
+average near 12 on 8 cores). Every run passed. Each run has a limit of 600 s,
+and a run that reaches it fails.
 
 ************
 Cover points
@@ -215,6 +222,14 @@ that leave more than 3 free for a secondary start, and holds the secondary
 points. The kcf_cpg covers use 2 generators with the full pulse length
 of each build, because the generator addresses need it.
 
+After the first cycle the cover runs assume that the reset stays released
+and the enable stays high. With both inputs free, the searches for the longest
+traces took several minutes and came close to their limits on a loaded machine.
+An added assumption can only remove traces, so every cover point that is
+reached is still reachable in the free environment of the proofs. The two
+assumptions are compiled only when the cover tasks set KCF_COVER_STEADY, and
+the proofs never see them.
+
 The cover points are listed in the table below with the step of the trace
 that reaches each of them.
 
@@ -229,7 +244,7 @@ c_both_banks_held      Holds open on both banks                                 
 c_reuse_first_free     A generator reassigned on its first free enable          57
 c_reuse_bank_held      A generator reassigned to the other bank while its old   57
                        hold is open
-c_request              A request on an enable (kcf_alloc.cover_second)              6
+c_request              A request on an enable (kcf_alloc.cover_second)          6
 c_secondary_start      A request for a secondary peak                           6
 c_merge_beside_start   A merged peak in the beat of a start                     6
                        (kcf_alloc.cover_second)
@@ -243,12 +258,9 @@ c_all_busy             Every generator busy                                     
 The kcf_alloc.cover search skips the first 55 steps and the kcf_cpg searches
 the first 132 (large) and 258 (small), because showing that a point is not
 reachable in fewer steps is far slower than reaching it. The
-kcf_alloc.cover_second search runs from the first step to a depth of 16. The small build
-reaches the kcf_cpg points at step 258. In the run above the cover runs took
-596 s (kcf_alloc.cover), 5 s (kcf_alloc.cover_second), 54 s (kcf_cpg, large)
-and 412 s (kcf_cpg, small). The kcf_alloc.cover run has a limit of 1200 s
-instead of 600 s, because its two reuse points alone can take several minutes
-on a loaded machine.
+kcf_alloc.cover_second search runs from the first step to a depth of 16. The
+small build reaches the kcf_cpg points at step 258. Their run times are given
+under Results.
 
 **********
 Simulation
