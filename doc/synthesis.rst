@@ -201,7 +201,7 @@ RTL at the time of each run. Every new run writes its own numbers to
 Block
 =====
 
-The results of ``make synth SYN_BUILD=small SYN_OUT=build/syn-small`` are given
+The results of ``make synth SYN_BUILD=small`` are given
 in the table below. The run was made on the RTL with one pulse write register
 per generator and the split counters, before the peak rule and the
 injected-energy estimate were changed. Those changes altered the logic of

@@ -579,7 +579,7 @@ Target            Run                                           Simulator
 ================  ============================================  =========
 
 The small netlist defaults to ``build/syn-small/kcf_top.v``, as written by
-``make synth SYN_BUILD=small SYN_OUT=build/syn-small``, and the large one to
+``make synth SYN_BUILD=small``, and the large one to
 ``build/syn/kcf_top.v``.
 
 ``gate-sim`` builds the top-level testbench of ``dv/tb`` around the netlist in

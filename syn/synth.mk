@@ -8,7 +8,8 @@ TIME      ?= /usr/bin/time
 
 SYN_BUILD    ?= large
 SYN_TOP      ?= kcf_top
-SYN_OUT      ?= $(BUILD_DIR)/syn
+# The small build's netlist goes beside the large one, where make gate-x finds it
+SYN_OUT      ?= $(BUILD_DIR)/syn$(if $(filter small,$(SYN_BUILD)),-small)
 SYN_UNIT_OUT ?= $(BUILD_DIR)/syn/units/$(SYN_BUILD)
 SYN_UNITS    := kcf_detect kcf_alloc kcf_excess kcf_cpg kcf_cancel kcf_ctrl kcf_regs
 
