@@ -201,33 +201,33 @@ RTL at the time of each run. Every new run writes its own numbers to
 Block
 =====
 
-The results of ``make synth SYN_BUILD=small`` are given
-in the table below. The run was made on the RTL with one pulse write register
-per generator and the split counters, before the peak rule and the
-injected-energy estimate were changed. Those changes altered the logic of
-``kcf_detect``, ``kcf_alloc``, ``kcf_excess``, ``kcf_ctrl`` and ``kcf_regs``,
-whose current figures are given under Units, and added ``kcf_fair_tap``. The
-run shared a heavily loaded machine, so its wall time is longer than on an
-idle one.
+The results of ``make synth SYN_BUILD=small`` are given in the table below.
+The run was made on the RTL of commit 91c512c, which has every current unit
+and differs from the present RTL only in the split of the weight loop into
+``kcf_fair_loop`` and ``kcf_fair_loop_dp``. That split moved statements
+between modules without changing any register, and an equivalence run of
+eqy matched the two loops in both builds. The run shared a heavily loaded
+machine, so its wall time is longer than on an idle one.
 
 ====================================  ==========================================
 Quantity                              Value
 ====================================  ==========================================
-Synthesis wall time                   1 h 51 min
-Synthesis peak memory                 2.06 GB
-Cells                                 445,064
-Area                                  79,384 um2
-Macro area                            18,438 um2 (52 + 2 macros)
-Flop area                             18,048 um2
-Worst setup slack                     477.6 ps
+Synthesis wall time                   59 min 47 s
+Synthesis peak memory                 2.12 GB
+Cells                                 449,099
+Area                                  80,494 um2
+Macro area                            18,988 um2 (52 + 4 macros)
+Flop area                             18,314 um2
+Worst setup slack                     412.4 ps
 Total negative slack                  0 ps
 Failing endpoints                     0
 Worst hold slack, ideal clock         58.5 ps
 ====================================  ==========================================
 
-The worst stage is the squaring stage of the logarithm in ``kcf_fair``, and
-the pulse memory writes are not among the ten worst stages. Almost all of the
-synthesis time is spent in ABC.
+The worst stage is the product of a correction coefficient and a pulse tap in
+the pulse generator (``c_q`` to ``prod_iq``), followed by the first product of
+the reciprocal square root. The pulse memory writes are not among the ten
+worst stages. Almost all of the synthesis time is spent in ABC.
 
 The large build has not been synthesized to the end with the current RTL.
 Before each generator had its own write register, ``make synth`` gave
