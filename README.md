@@ -8,6 +8,12 @@ cancellation pulse. The pulse is the weighted sum of per-carrier band-limited
 prototypes, so the clipping noise falls inside the carriers, and the weights
 set each carrier's share of that noise.
 
+This is release 1.0. Every feature of the requirements is built, two of them
+in a form that differs from the wording of the requirements, and every target
+is listed below beside its measured figure and the make target that measured
+it. The targets that are missed and the sign-off runs that did not finish are
+listed under Known issues. None of them is data corruption or a hang.
+
 ## Block diagram
 
 ```text
@@ -85,30 +91,43 @@ small build defines `KCF_BUILD_SMALL` (file lists `rtl/kcf_large.f` and
 make lint elab test
 ```
 
-`.ci/run` runs the same checks together with `make formal`, `make coverage`,
-`make mutants` and `make mutants-eqy`, all side by side. The proofs and
-equivalence runs start at once, the proofs at normal priority because their
-runs have time-outs. The unit tests run beside the testbench builds, and the
-top-level tests follow the builds. The mutant copies start once the
-testbenches are built, so that ccache serves them every object that their
-change does not reach. Job counts follow `nproc`. The script installs GNU
-make, g++, Python 3, ccache and the other Debian packages that it calls with
-apt-get when they are missing. Verilator 5, slang, Yosys with read_slang,
-SymbiYosys, eqy, Yices and Bitwuzla come with the machine image, and a
-missing one fails the run. Python with SciPy is needed only to regenerate the
-committed prototype files (`dv/tests/cases/gen_prototypes.py`). Four
-targets run outside CI and need the OpenROAD flow's ASAP7 platform in
-`$FLOW_HOME`: `make synth` and `make synth-unit-<unit>` (Yosys and OpenSTA),
-`make pnr` (the OpenROAD flow unit by unit), `make gate-x` (the small netlist
-from unknown state in Icarus 13) and `make gate-sim` (a top-level test on the
-small netlist in Verilator).
+`make test` runs the model's own tests, the unit tests and the top-level
+tests of both builds. `.ci/run` runs the same checks together with
+`make formal`, `make coverage`, `make mutants` and `make mutants-eqy`, all
+side by side. The proofs and equivalence runs start at once, the proofs at
+normal priority because their runs have time-outs. The unit and model tests
+run beside the testbench builds, and the top-level tests follow the builds.
+The mutant copies start once the testbenches are built, so that ccache serves
+them every object that their change does not reach. Job counts follow
+`nproc`. The script installs GNU make, g++, Python 3, ccache and the other
+Debian packages that it calls with apt-get when they are missing. It needs
+Verilator 5.052, slang 11, Yosys 0.69 with read_slang, SymbiYosys, eqy,
+Yices 2.7 and Bitwuzla 0.8 on the path, and a missing one fails the run.
+Python with SciPy is needed only to regenerate the committed prototype files
+(`dv/tests/cases/gen_prototypes.py`).
+
+The targets below run outside CI. Those of synthesis, layout and gate-level
+simulation need the OpenROAD flow's ASAP7 platform in `$FLOW_HOME`, and the
+gate-level targets need Icarus Verilog 13.
+
+| Target | What it runs |
+|---|---|
+| `make synth`, `make synth SYN_BUILD=small` | Yosys and OpenSTA on the whole block, slow corner, before placement |
+| `make synth-unit-<unit>` | The same on one unit |
+| `make pnr`, `make pnr-unit-<run>`, `make pnr-report` | The OpenROAD flow run by run, and the table of its results |
+| `make gate-x`, `make gate-x-large` | The netlist from unknown state in Icarus, small or large build |
+| `make gate-sim` | @@GATESIM@@ |
+| `make papr_seeds` | PAPR of the model alone on 16 held-out seeds, both builds |
+| `make sweep` | 23 top-level tests on ten further seeds in both builds |
+| `make papr_study` | Causes of the PAPR residual, model alone |
 
 ## Measured results
 
 Every figure below was measured on this repository by the make target named
 beside it. The targets of the datapath and the weight loop use OFDM carriers
 with random 256QAM symbols and SciPy-designed prototypes, with the threshold
-7 dB above the input RMS. Each test runs on its own fixed seed.
+7 dB above the input RMS. Each test runs on its own fixed seed, and the
+figures of `make papr_seeds` and `make sweep` come from further seeds.
 
 | Measure (target) | Large | Small | Make target and test |
 |---|---|---|---|
@@ -116,50 +135,57 @@ with random 256QAM symbols and SciPy-designed prototypes, with the threshold
 | Same, carriers of 100 MHz filling plus and minus 0.45 Fs | 7.11 dB | 7.20 dB | `make test`, papr_full |
 | Same, channels of 20 to 100 MHz filling the band | 7.13 dB | 7.38 dB, one drop | `make test`, papr_mixed (known issue, small) |
 | Same, two 100 MHz channels at the band edges | 7.13 dB | 7.48 dB | `make test`, papr_edges (known issue, small) |
+| Band-filling PAPR on 16 held-out seeds, mean of the runs without a drop, and runs without a drop | 7.09 dB, 16 of 16 | 7.22 dB, 13 of 16 | `make papr_seeds`, papr_full |
 | Output error against the double-precision model (at least 70 dB below signal) | 78.1 dB | 78.5 dB | `make test`, accuracy |
 | Correction error, whole input range (below 2^-15 of full scale) | 0.36 x 2^-15 | 0.36 x 2^-15 | `make test`, unit_excess |
 | Largest over smallest EVM/budget after 16 windows, four carriers over 10 dB and budgets over 2:1 (at most 1.15) | 1.094 | 1.051 | `make test`, fairness |
 | Same ratio in every window after a swap that moves a carrier and changes a budget (at most 1.15) | 1.072 to 1.146 | 1.041 to 1.102 | `make test`, fair_swap |
+| Same, worst window of each of ten further seeds | 1.163 to 1.177 on 4 seeds (known issue) | at most 1.126 | `make sweep`, fair_swap |
 | EVM estimate against the measured EVM, four carriers over 10 dB and budgets over 2:1 (within 0.5 dB) | 0.96 dB | 0.56 dB | `make test`, fairness (known issue) |
 | EVM estimate against the measured EVM, band-filling set, single 60 MHz and 20 MHz carriers, windows after a swap (within 0.5 dB) | 0.30 dB | 0.20 dB | `make test`, fair_estimate |
 | Pulse center after every swap (1.0 within one LSB) | exactly 1.0 | exactly 1.0 | `make test`, fair_corners, fairness |
+| Latency never changes, under backpressure, swaps and resets | every test | every test | `make test`, latency, latency_all |
+| No pulse mixes two banks | every test, and proved for the generators | every test, and proved for the generators | `make test`, swap_in_flight; `make formal` |
 | Bit-exact output against the reference model | every test | every test | `make test` |
 
 The peak rule, the iteration levels and the secondary starts were tuned on
-the model alone over one set of seeds and measured on another (the
-verification plan has both tables, `make papr_study` and the harness's
-`+estimate=16`). On 16 held-out seeds the model puts papr_full at 7.09 dB
-(large) and 7.22 dB (small) on average over the runs without a drop, and 3 of
-the 16 small-build runs drop a peak. The default seed of papr_full is one of
-the tuning seeds.
+the model alone over one set of seeds and measured on the held-out seeds of
+`make papr_seeds` (Verification Plan, section PAPR residual study). The
+default seed of papr_full is one of the tuning seeds.
 
 Synthesis in ASAP7 (RVT, slow corner, before placement, 2.034 ns) is
 summarized in the table below. The flow and every run are described in the
-synthesis document. A unit run gives the unit's ports the block's input and
-output delays, so the worst paths of kcf_ctrl and kcf_regs, which start at
-input ports, carry 500 ps of input delay.
+document Kohima-CFR Synthesis, Timing and Layout, section Results. A unit run
+gives the unit's ports the block's input and output delays, so the worst paths
+of kcf_ctrl and kcf_regs, which start at input ports, carry 500 ps of input
+delay.
 
-| Run | RTL | Cells | Area | Worst setup slack | Make target |
-|---|---|---|---|---|---|
-| Small build, whole block | before the peak rule and estimator changes | 445,064 | 79,384 um2 | +477.6 ps | `make synth SYN_BUILD=small` |
-| kcf_detect, large | current | 123,534 | 17,238 um2 | +334.2 ps | `make synth-unit-kcf_detect` |
-| kcf_alloc, large | current | 4,704 | 707 um2 | +738.9 ps | `make synth-unit-kcf_alloc` |
-| kcf_excess, large | current | 62,613 | 8,339 um2 | +553.3 ps | `make synth-unit-kcf_excess` |
-| kcf_cpg, large | current | 121,206 | 26,777 um2 | +492.4 ps | `make synth-unit-kcf_cpg` |
-| kcf_ctrl, large | current | 75,148 | 12,515 um2 | +121.5 ps | `make synth-unit-kcf_ctrl` |
-| kcf_regs, large | current | 19,243 | 2,659 um2 | +579.1 ps | `make synth-unit-kcf_regs` |
-| kcf_ctrl, large, ripple-carry adders | current | 74,042 | 12,374 um2 | +59.9 ps | `make synth-unit-kcf_ctrl SYN_CARRY=ripple` |
+| Run | Cells | Area | Worst setup slack | Make target |
+|---|---|---|---|---|
+@@SYNLARGE@@
+| Small build, whole block | 449,099 | 80,494 um2 | +412.4 ps | `make synth SYN_BUILD=small` |
+| kcf_detect, large | 123,534 | 17,238 um2 | +334.2 ps | `make synth-unit-kcf_detect` |
+| kcf_alloc, large | 4,704 | 707 um2 | +738.9 ps | `make synth-unit-kcf_alloc` |
+| kcf_excess, large | 62,613 | 8,339 um2 | +553.3 ps | `make synth-unit-kcf_excess` |
+| kcf_cpg, large | 121,206 | 26,777 um2 | +492.4 ps | `make synth-unit-kcf_cpg` |
+| kcf_cancel, large | 4,157 | 1,183 um2 | +775.2 ps | `make synth-unit-kcf_cancel` |
+| kcf_ctrl, large | 75,148 | 12,515 um2 | +121.5 ps | `make synth-unit-kcf_ctrl` |
+| kcf_regs, large | 19,243 | 2,659 um2 | +579.1 ps | `make synth-unit-kcf_regs` |
+| kcf_ctrl, large, ripple-carry adders | 74,042 | 12,374 um2 | +59.9 ps | `make synth-unit-kcf_ctrl SYN_CARRY=ripple` |
 
-Layout with the OpenROAD flow (`make pnr`, unit by unit from one config and
-SDC, corners WC and BC, every net routed) has finished for the two units in
-the table below. kcf_cpg_sum is unchanged since its run, while kcf_alloc was
-laid out before the secondary-peak rules were added to it. Slack is in ps,
-and `make pnr-report` prints the table.
+@@SYNNOTE@@
 
-| Unit | Build | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC |
-|---|---|---|---|---|---|---|---|---|---|
-| kcf_alloc | large | 6,536 | 811 um2 | 51% | 608.3 | 13.5 | 831.7 | 24.4 | 0 |
-| kcf_cpg_sum | large | 1,995 | 261 um2 | 47% | 1057.1 | 16.7 | 1315.6 | 28.3 | 0 |
+The block is laid out unit by unit with the OpenROAD flow (`make pnr`), from
+one config and one SDC, at corners WC and BC. A unit over 40,000 cells is laid
+out as its submodules and as shell runs of its own logic, and the
+interpolator of kcf_detect runs at the size of the small build. The runs, their
+scopes and what no run covers are given in Kohima-CFR Synthesis, Timing and
+Layout, section Layout. The table below holds every run that finished, as
+printed by `make pnr-report`, with slack in ps.
+
+@@PNRTABLE@@
+
+@@PNRNOTE@@
 
 Verification figures, each from the make target named:
 
@@ -167,20 +193,31 @@ Verification figures, each from the make target named:
 |---|---|---|
 | Lint, Verilator -Wall and slang, both builds | no warning, every waiver with a reason | `make lint` |
 | Elaboration in Yosys, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Top-level tests, both builds | 30 tests per build: 29 pass in the large build and 27 in the small, with 1 and 3 known failures | `make test` |
+| Model tests | @@MODELTESTS@@ | `make test` |
+| Top-level tests, both builds | @@TOPTESTS@@ | `make test` |
 | Unit tests (detection, correction, control cluster, weight loop) | all pass in both builds | `make test` |
-| Line and branch coverage, merged over both builds | 99.1% of lines, 98.5% of branches, every cover point of the test plan hit | `make coverage` |
+| Seed sweep, 23 tests on ten further seeds, both builds | 456 of 460 runs pass, the 4 others are the fair_swap spread misses of the large build, with no mismatch, assertion or hang | `make sweep` |
+| Line and branch coverage, merged over both builds | @@COVERAGE@@ | `make coverage` |
 | Formal proofs of allocation (first and later iteration) and generator ownership, both builds | 6 proofs complete by k-induction (unbounded), 4 cover runs reach every cover | `make formal` |
-| Planted faults | 28 of 28 active rows killed, 1 proved equivalent, 1 waived | `make mutants`, `make mutants-eqy` |
-| Netlist of the small build from unknown state in Icarus | every control output known from the first cycle after reset | `make gate-x` |
+| Planted faults | @@MUTANTS@@ | `make mutants`, `make mutants-eqy` |
+| Netlist of the small build from unknown state in Icarus | @@GATEX@@ | `make gate-x` |
+| Top-level test on the netlist of the small build | @@GATESIMRESULT@@ | `make gate-sim` |
 
 ## Known issues
 
+The list below holds every missed target, every sign-off run that did not
+finish and every feature that is built differently from the wording of the
+requirements, a line and a reason each. The tests that miss a target still
+run, and `dv/known_failures.txt` names them with the targets that they may
+miss. Such a test fails CI on any other failure, such as a mismatch against
+the model, an assertion or a stop.
+
 | Item | Reason |
 |---|---|
-| EVM estimate with carriers of unequal power | The estimate now starts from the energy injected at the ports, which gets the total right (fair_estimate is within 0.30 dB). In the four-carrier set of the fairness test it still lies 0.96 dB (large) and 0.56 dB (small) from the measured EVM, against 0.5 dB, because the split by w^2 E does not follow where the clipping noise lands on carriers of unequal power. Three definitions of the estimate have been tried. The test fairness runs and is listed in `dv/known_failures.txt`, and its spread target is met. |
-| PAPR of the small build on mixed widths and at the band edges | With channels of 20 to 100 MHz across the band the 1e-4 point is 7.38 dB with one dropped peak, and with two channels at the band edges it is 7.48 dB, against 7.3 dB. A double-precision run with the exact peak height still gave 7.32 dB for the edge pair, so two iterations of six generators with 2x detection do not reach these sets. The large build meets both. papr_mixed and papr_edges run and are listed for the small build in `dv/known_failures.txt`. |
-| Dropped peaks in the small build | The no-drop condition of the PAPR target holds on the test seeds, but on 16 other seeds of the band-filling set 3 runs dropped a peak (0.19 drops per run), because the small build has six generators per iteration and a guard of 64. |
-| Synthesis of the whole block | `make synth` of the large build was not completed on this RTL. A run was stopped by the machine running out of memory after 1 h 49 min. The small build was synthesized whole before the peak-rule and estimator changes, and the changed units were synthesized alone. |
-| Layout | `make pnr` has not passed. kcf_cancel and kcf_regs were stopped in detailed routing when the machine ran out of memory, with positive setup and hold slack after global routing. kcf_excess has 76,641 cells even in the small build and must be split into its submodules. kcf_cpg_gen, kcf_detect, kcf_synth and kcf_fair have not finished a run. |
-| Gate-level simulation | The small netlist leaves reset with every control output known (`make gate-x`), on a netlist of earlier RTL, before the pulse-write, peak-rule and estimator changes. The top-level test on the netlist (`make gate-sim`) did not finish its Verilator build. The reset check of the large netlist was not run, because no large netlist was completed. |
+| EVM estimate with carriers of unequal power | In the four-carrier set of the fairness test the estimate lies 0.96 dB (large) and 0.56 dB (small) from the measured EVM, against 0.5 dB, because the split of the injected energy by w^2 E does not follow where the clipping noise lands on carriers of unequal power. Three definitions of the estimate were tried. fair_estimate meets the target. |
+| PAPR of the small build on mixed widths and at the band edges | With channels of 20 to 100 MHz across the band the 1e-4 point is 7.38 dB with one dropped peak, and with two channels at the band edges 7.48 dB, against 7.3 dB. A double-precision run with the exact peak height still gave 7.32 dB for the edge pair, so two iterations of six generators with 2x detection do not reach these sets. The large build meets both. |
+| Dropped peaks in the small build | The no-drop condition holds on the test seeds of papr and papr_full, but on the 16 held-out seeds of `make papr_seeds` 3 band-filling runs, 3 mixed-width runs and 1 band-edge run drop a peak, because the small build has six generators per iteration and a guard of 64. |
+| Fairness spread after a swap on further seeds | On 4 of the 10 seeds of `make sweep` the large build reaches an EVM/budget spread of 1.163 to 1.177 in one window after the swap in fair_swap, against 1.15. The model alone gives the same figures, so the weight loop, not the RTL, misses the target there. The small build stays within 1.126. |
+| Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output and splits it by w_k^2 E_k. For pulses that do not overlap this is the same sum, and it also counts overlapping pulses and output saturation. It was chosen because it is the only one of three definitions that gets the total right (Design Review, section Injected-energy estimate). |
+| Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
+@@KNOWNSIGNOFF@@
