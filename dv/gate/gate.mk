@@ -12,26 +12,28 @@ VVP      ?= vvp
 
 GATE_NETLIST_SMALL ?= $(GATE_ROOT)/build/syn-small/kcf_top.v
 GATE_NETLIST_LARGE ?= $(GATE_ROOT)/build/syn/kcf_top.v
-GATE_TEST          ?= smoke
 
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS    = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
 GATE_MACROS  := $(GATE_DIR)/fakeram7_256x32.v $(GATE_DIR)/fakeregfile_128x64.v
 
-GATE_SIM_BIN := $(GATE_BUILD_DIR)/sim-small/kcf_tb
+GATE_SIM_DIR     := $(GATE_BUILD_DIR)/sim-small
+GATE_SIM_IMAGE   := $(GATE_SIM_DIR)/kcf_gate_sim.vvp
+GATE_SIM_BIN     := $(GATE_SIM_DIR)/kcf_gate
+GATE_SIM_NAME    := $(GATE_SIM_DIR)/netlist.txt
+GATE_SIM_SOURCES := $(GATE_DIR)/kcf_gate_main.cpp $(GATE_DIR)/kcf_gate_link.cpp \
+                    $(filter-out %/kcf_tb_main.cpp,$(TB_SOURCES)) $(TB_MODEL)
+GATE_SIM_HEADERS := $(wildcard $(GATE_DIR)/link/*.h $(GATE_ROOT)/dv/tb/*.h $(GATE_ROOT)/dv/model/*.h)
+GATE_BEATS       ?= 1024
 
-# The generated code of a netlist is large, so it is compiled at -O1 to keep
-# the build time and memory of the compiler down. The cells are inlined as
-# usual, because code with one function per cell instance compiles far slower.
-GATE_VERILATOR := verilator --cc --exe --build -j 2 -Wno-fatal -Wno-lint -Wno-style \
-                  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique \
-                  --top-module kcf_top \
-                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
-                  -CFLAGS "-std=c++17 -I$(GATE_ROOT)/dv/tb -I$(GATE_ROOT)/dv/model" \
-                  -CFLAGS '-DKCF_TB_CASES_DIR=\"$(GATE_ROOT)/dv/tests/cases\"' \
-                  -CFLAGS -DKCF_TB_BUILD_SMALL
+# The testbench is built against the port headers in link/ in place of
+# Verilator's, so every eval() is passed to vvp through two pipes
+GATE_CXX      ?= g++
+GATE_CXXFLAGS := -std=c++17 -O1 -DKCF_TB_BUILD_SMALL \
+                 -DKCF_TB_CASES_DIR='"$(GATE_ROOT)/dv/tests/cases"' \
+                 -I$(GATE_DIR)/link -I$(GATE_ROOT)/dv/tb -I$(GATE_ROOT)/dv/model
 
-.PHONY: gate-sim gate-x gate-x-small gate-x-large gate-inputs
+.PHONY: gate-sim gate-x gate-x-small gate-x-large gate-inputs gate-icarus
 
 # -----------------------------------------------------------------------------
 # Inputs
@@ -43,36 +45,57 @@ gate-inputs:
 	@test -n "$(wildcard $(GATE_CELL_DIR)/*RVT*.v)" || \
 	  { echo "error: no RVT cell models in $(GATE_CELL_DIR)" >&2; exit 1; }
 
+# Icarus 12 never clocks the ASAP7 flop models, so every output stays X there
+gate-icarus:
+	$(call need_tool,$(IVERILOG))
+	$(call need_tool,$(VVP))
+	@version="$$($(IVERILOG) -V 2>&1 || true)"; \
+	  [[ "$$version" =~ version\ (1[3-9]|[2-9][0-9])\. ]] || \
+	  { echo "error: $(IVERILOG) is older than Icarus Verilog 13" >&2; exit 1; }
+
 # A missing netlist fails the run, because make synth is never started from here
 $(sort $(GATE_NETLIST_SMALL) $(GATE_NETLIST_LARGE)):
 	@echo "error: netlist $@ is missing" >&2; exit 1
 
 # -----------------------------------------------------------------------------
-# Test of the small netlist in the Verilator testbench
+# Short smoke test of the small netlist
 # -----------------------------------------------------------------------------
 
-gate-sim: gate-inputs $(GATE_SIM_BIN)
-	@mkdir -p $(GATE_BUILD_DIR)/sim-small/logs
-	@echo "gate-sim: $(GATE_NETLIST_SMALL), test $(GATE_TEST)"
+gate-sim: gate-inputs gate-icarus $(GATE_SIM_IMAGE) $(GATE_SIM_BIN)
+	@mkdir -p $(GATE_SIM_DIR)/logs
+	@echo "gate-sim: $(GATE_NETLIST_SMALL), smoke_short with $(GATE_BEATS) beats"
 	@start=$$(date +%s); status=0; \
-	$(GATE_SIM_BIN) +test=$(GATE_TEST) > $(GATE_BUILD_DIR)/sim-small/logs/$(GATE_TEST).log 2>&1 || status=$$?; \
-	echo "run time $$(( $$(date +%s) - start )) s, log $(GATE_BUILD_DIR)/sim-small/logs/$(GATE_TEST).log"; \
-	if [ $$status -eq 0 ] && grep -qx "PASS $(GATE_TEST)" $(GATE_BUILD_DIR)/sim-small/logs/$(GATE_TEST).log; then \
-	  echo "PASS $(GATE_TEST) (small netlist)"; \
+	$(GATE_SIM_BIN) +image=$(GATE_SIM_IMAGE) +vvp=$(VVP) +beats=$(GATE_BEATS) \
+	  > $(GATE_SIM_DIR)/logs/smoke_short.log 2>&1 || status=$$?; \
+	echo "run time $$(( $$(date +%s) - start )) s, log $(GATE_SIM_DIR)/logs/smoke_short.log"; \
+	if [ $$status -eq 0 ] && grep -qx "PASS smoke_short" $(GATE_SIM_DIR)/logs/smoke_short.log; then \
+	  echo "PASS smoke_short (small netlist)"; \
 	else \
-	  tail -n 5 $(GATE_BUILD_DIR)/sim-small/logs/$(GATE_TEST).log; \
-	  echo "FAIL $(GATE_TEST) (small netlist)"; exit 1; \
+	  tail -n 5 $(GATE_SIM_DIR)/logs/smoke_short.log; \
+	  echo "FAIL smoke_short (small netlist)"; exit 1; \
 	fi
 
-$(GATE_SIM_BIN): $(GATE_NETLIST_SMALL) $(GATE_MACROS) $(TB_SOURCES) $(TB_MODEL) $(GATE_DIR)/gate.mk
-	$(call need_tool,verilator)
+# The image is rebuilt when the netlist path changes, not only its date
+$(GATE_SIM_NAME): FORCE
 	@mkdir -p $(@D)
-	@echo "gate-sim: building the testbench on the netlist, log $(@D)/build.log"
-	@cd $(GATE_ROOT) && start=$$(date +%s) && \
-	{ $(GATE_VERILATOR) $(GATE_NETLIST_SMALL) $(GATE_MACROS) $(GATE_CELLS) \
-	    --Mdir $(@D) -o kcf_tb $(TB_SOURCES) $(TB_MODEL) > $(@D)/build.log 2>&1 || \
-	  { tail -n 40 $(@D)/build.log; exit 1; }; } && \
-	echo "built in $$(( $$(date +%s) - start )) s"
+	@echo "$(GATE_NETLIST_SMALL)" | cmp -s - $@ || echo "$(GATE_NETLIST_SMALL)" > $@
+
+$(GATE_SIM_IMAGE): $(GATE_NETLIST_SMALL) $(GATE_SIM_NAME) $(GATE_MACROS) $(GATE_DIR)/kcf_gate_sim_tb.sv | gate-inputs gate-icarus
+	@mkdir -p $(@D)
+	@echo "gate-sim: compiling the netlist, log $(@D)/build.log"
+	@start=$$(date +%s); \
+	$(IVERILOG) -g2012 -s kcf_gate_sim_tb -P kcf_gate_sim_tb.LANES=1 -o $@ \
+	  $(GATE_DIR)/kcf_gate_sim_tb.sv $(GATE_NETLIST_SMALL) $(GATE_MACROS) $(GATE_CELLS) \
+	  > $(@D)/build.log 2>&1 || \
+	  { grep -v "sorry: ifnone" $(@D)/build.log | tail -n 20; rm -f $@; exit 1; }; \
+	echo "compiled in $$(( $$(date +%s) - start )) s"
+
+$(GATE_SIM_BIN): $(GATE_SIM_SOURCES) $(GATE_SIM_HEADERS)
+	@mkdir -p $(@D)
+	@echo "gate-sim: building the testbench and model"
+	@$(GATE_CXX) $(GATE_CXXFLAGS) -o $@ $(GATE_SIM_SOURCES)
+
+FORCE:
 
 # -----------------------------------------------------------------------------
 # Reset from X in Icarus
@@ -88,13 +111,7 @@ gate-x-large: GATE_NETLIST = $(GATE_NETLIST_LARGE)
 gate-x-small: $(GATE_NETLIST_SMALL)
 gate-x-large: $(GATE_NETLIST_LARGE)
 
-# Icarus 12 never clocks the ASAP7 flop models, so every output stays X there
-gate-x-small gate-x-large: gate-x-%: gate-inputs
-	$(call need_tool,$(IVERILOG))
-	$(call need_tool,$(VVP))
-	@version="$$($(IVERILOG) -V 2>&1 || true)"; \
-	  [[ "$$version" =~ version\ (1[3-9]|[2-9][0-9])\. ]] || \
-	  { echo "error: $(IVERILOG) is older than Icarus Verilog 13" >&2; exit 1; }
+gate-x-small gate-x-large: gate-x-%: gate-inputs gate-icarus
 	@mkdir -p $(GATE_BUILD_DIR)/x-$*
 	@echo "gate-x: $(GATE_NETLIST)"
 	@start=$$(date +%s); \
