@@ -415,39 +415,71 @@ killed 28 of 28 active rows.
 Gate-level simulation
 *********************
 
-The netlist that ``make synth`` writes is simulated with the standard-cell
-models of the PDK (the RVT files and ``empty.v`` of
+The netlist that ``make synth`` writes is simulated in Icarus Verilog 13 with
+the standard-cell models of the PDK (the RVT files and ``empty.v`` of
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and with macro models written
 for the block in ``dv/gate``. The cell models are functional and the runs have
 zero delay, so they check the logic of synthesis and the reset, not timing.
 The targets are run by hand, outside CI. Each fails when its netlist, a cell
-model or a tool is missing.
+model or a tool is missing. Each also stops with an error on an Icarus
+release older than 13, which never clocks the flop models of the PDK, so that
+every control output reads X even while reset is asserted.
 
 Targets
 =======
 
 The targets and their inputs are given in the table below.
 
-================  ============================================  =========
-Target            Run                                           Simulator
-================  ============================================  =========
-``gate-sim``      The top-level test ``GATE_TEST`` (default     Verilator
-                  ``smoke``) on the small netlist
+================  ============================================================
+Target            Run
+================  ============================================================
+``gate-sim``      The top-level test ``smoke_short`` on the small netlist
                   ``GATE_NETLIST_SMALL``
-``gate-x``        Reset from X on the small netlist             Icarus
-``gate-x-large``  Reset from X on the large netlist             Icarus
-                  ``GATE_NETLIST_LARGE``
-================  ============================================  =========
+``gate-x``        Reset from X on the small netlist
+``gate-x-large``  Reset from X on the large netlist ``GATE_NETLIST_LARGE``
+================  ============================================================
 
 The small netlist defaults to ``build/syn-small/kcf_top.v``, as written by
 ``make synth SYN_BUILD=small SYN_OUT=build/syn-small``, and the large one to
 ``build/syn/kcf_top.v``.
 
-``gate-sim`` builds the top-level testbench of ``dv/tb`` around the netlist in
-place of the RTL and runs one test. The testbench drives and samples only the
-top-level ports, so it runs unchanged. The bound formal properties are left
-out, because the netlist has no units to bind them to. Expected values come
-from the reference model, as in every RTL run.
+Top-level test
+==============
+
+``gate-sim`` runs the C++ testbench of ``dv/tb`` against the netlist in
+Icarus. The testbench and the reference model are compiled with g++ against
+the port headers of ``dv/gate/link`` in place of those that Verilator writes.
+Each evaluation of the ports is passed to ``vvp`` through two pipes, and
+``dv/gate/kcf_gate_sim_tb.sv`` applies the inputs, lets the netlist settle for
+one time unit and returns the outputs. The port drivers, the scoreboard and the
+reference model are those of every RTL run, so every output beat and every
+register read is checked bit for bit against the model alone. Every flop and
+macro word starts at X, and reset is asserted for four cycles. The run also
+fails on an X or Z at any of the following after reset is first asserted:
+
+* a control output (``s_axis_tready``, ``m_axis_tvalid``, ``s_pwr_tready``,
+  ``pready`` or ``pslverr``)
+* ``m_axis_tdata`` or ``m_axis_tuser`` while ``m_axis_tvalid`` is high
+* ``prdata`` in the cycle that completes a read
+
+The test ``smoke_short`` (``dv/gate/kcf_gate_main.cpp``) is the smoke test cut
+to what a gate-level run can afford. It programs the smoke carrier (100 MHz at
+75 MHz, threshold 7 dB above the RMS, guard 16) and loads only that carrier's
+prototype. It then commits, waits for ``PULSE_READY`` and checks the pulse
+center. One window of ``GATE_BEATS`` beats (default 1024) follows with the
+flush beats. The statistics registers are read once the first beat of the
+window has left the block, and again at the end. The test needs at least one
+started peak, and it runs on seed 101, as smoke does. It lasts about 3,500
+cycles, against about 30,000 for smoke.
+
+A Verilator build of the testbench around the small netlist was tried first
+and did not finish. It was stopped after 32 minutes and 4.8 GB, still in the
+module inlining pass, whose run time grows with the square of the instance
+count. Keeping the cells as separate modules skips that pass, but the C++ of
+such a build of an 11,282-cell unit netlist had not compiled after 15 minutes
+on one core, against 69 s on two cores with the cells inlined. Icarus compiles
+the small netlist in about 1.5 minutes and runs it at one to two cycles per
+second, so the test is kept short instead.
 
 Macro models
 ============
@@ -475,9 +507,8 @@ Possible write, enable unknown         X at the address      X (one-port)
 Possible write, address unknown        Every word X          X (one-port)
 =====================================  ====================  =================
 
-A word that has never been written reads X. In Verilator an X becomes a random
-value, seeded from the test seed like every other initial state. The register
-file reports the first read and write of one word on one edge.
+A word that has never been written reads X in both targets. The register file
+reports the first read and write of one word on one edge.
 
 Reset from X
 ============
@@ -495,47 +526,46 @@ rules below. The test passes when no sample breaks a rule.
 * In the same cycles ``s_axis_tready`` and ``s_pwr_tready`` are 1 and
   ``m_axis_tvalid`` is 0, because no beat has been sent.
 
-The check needs Icarus Verilog 13 or later, and the target stops with an error
-on an older version. Icarus 12 never clocks the flop models of the PDK, so it
-reports every control output as X even while reset is asserted.
-
 Results
 =======
 
 The runs below used the small netlist written by ``make synth SYN_BUILD=small``
-from RTL commit ``05555286672d5e386481449538ac9e13540a4589``. It has 444,036
-cells, among them 52 ``fakeram7_256x32`` and 2 ``fakeregfile_128x64`` macros,
-and no other macro type. The tools were Icarus Verilog 13.0 and Verilator
-5.052. The results are given in the table below.
+from RTL commit ``91c512c392a67762aaf05c188d8b1aa5988e4e88``. It has 449,099
+cells, among them 52 ``fakeram7_256x32`` and 4 ``fakeregfile_128x64`` macros,
+and no other macro type. The tool was Icarus Verilog 13.0, and the testbench
+was compiled with g++ 12. The machine was shared with layout and synthesis
+runs, so the times are those of a loaded machine. The results are given in
+the table below.
 
 =================  ===================================  ===========================
 Run                Result                               Wall time, peak memory
 =================  ===================================  ===========================
-``gate-x``         Pass. Every control output known,    3 min 50 s, of which 83 s
-                   and the ports open, in all 200       to compile. 5.4 GB to
-                   cycles after the release             compile, 2.1 GB to run
-``gate-sim``       Not run. The Verilator build of      Stopped after 32 min in
-                   the netlist did not finish           module inlining, 4.8 GB
-``gate-x-large``   Not run. The large netlist has       About 12 GB to compile,
-                   about 2.3 times the cells of the     by the small run
-                   small one, too many for the memory
-                   free on the build machine
+``gate-sim``       Pass. 1040 output beats bit-exact,   32 min 30 s, of which 67 s
+                   4 peaks started, all register reads  to compile the netlist and
+                   as the model predicts, 3,493 cycles  31 min 22 s to run. 5.5 GB
+                                                        at the peak
+``gate-x``         Pass. Every control output known,    3 min 51 s, of which 72 s
+                   and the ports open, in all 200       to compile. 5.5 GB at the
+                   cycles after the release             peak
+``gate-x-large``   Not run. The synthesis of the large  About 12 GB to compile,
+                   build had not written its netlist    by the small run
 =================  ===================================  ===========================
 
-As a check of the testbench itself, a stand-in top level with one output left
-at X failed ``gate-x`` in every cycle after the release.
+The error of the ``gate-sim`` output against the double-precision model was
+95.9 dB below signal power. The testbench and the model took 162 s to compile
+with g++ in one job, on top of the time in the table.
 
-The Verilator build of the small netlist was stopped after 32 minutes, still in
-the module inlining pass. That pass counts the instances of a cell type once
-for every instance, so its run time grows with the square of the instance
-count. Keeping the cells as separate modules skips the count, but the C++ of
-such a build of a 11,282-cell unit netlist had not compiled after 15 minutes
-on one core, against 69 s on two cores with the cells inlined. ``gate-sim``
-therefore still needs one uninterrupted build of the small netlist, which is
-expected to take well over an hour.
+As a check of the testbench itself, a stand-in top level with one output left
+at X failed ``gate-x`` in every cycle after the release. ``smoke_short`` was
+also run on the netlist of RTL commit
+``05555286672d5e386481449538ac9e13540a4589``, which predates the pulse-write,
+peak-rule and estimator changes that the reference model follows. It matched
+the first 958 output beats and failed at beat 958, one LSB off in I, after
+3,272 cycles and 47 minutes.
 
 What was not run
 ================
 
-No test other than the reset check ran on a netlist. There was no simulation
-with back-annotated delays, and the large netlist was not simulated.
+No test other than ``smoke_short`` and the reset check ran on a netlist, and
+no test ran on the large netlist. There was no simulation with back-annotated
+delays.
