@@ -116,7 +116,7 @@ gate-level targets need Icarus Verilog 13.
 | `make synth-unit-<unit>` | The same on one unit |
 | `make pnr`, `make pnr-unit-<run>`, `make pnr-report` | The OpenROAD flow run by run, and the table of its results |
 | `make gate-x`, `make gate-x-large` | The netlist from unknown state in Icarus, small or large build |
-| `make gate-sim` | @@GATESIM@@ |
+| `make gate-sim` | A shortened smoke test on the small netlist in Icarus, against the reference model |
 | `make papr_seeds` | PAPR of the model alone on 16 held-out seeds, both builds |
 | `make sweep` | 23 top-level tests on ten further seeds in both builds |
 | `make papr_study` | Causes of the PAPR residual, model alone |
@@ -200,8 +200,8 @@ Verification figures, each from the make target named:
 | Line and branch coverage, merged over both builds | @@COVERAGE@@ | `make coverage` |
 | Formal proofs of allocation (first and later iteration) and generator ownership, both builds | 6 proofs complete by k-induction (unbounded), 4 cover runs reach every cover | `make formal` |
 | Planted faults | @@MUTANTS@@ | `make mutants`, `make mutants-eqy` |
-| Netlist of the small build from unknown state in Icarus | @@GATEX@@ | `make gate-x` |
-| Top-level test on the netlist of the small build | @@GATESIMRESULT@@ | `make gate-sim` |
+| Netlist of the small build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c | `make gate-x` |
+| Top-level test on the netlist of the small build | smoke_short passes, with 1,040 output beats bit-exact with the reference model over 3,493 cycles, on the netlist of commit 91c512c | `make gate-sim` |
 
 ## Known issues
 
