@@ -13,8 +13,7 @@ namespace {
 
 constexpr uint32_t kId         = 0x4B434601;
 constexpr int      kWindowMin    = 8192;
-constexpr int      kStepSlack    = 4;    // beats of doubt on derived pipeline steps
-constexpr uint64_t kPassTail     = 10;   // cycles from a free bank to PULSE_READY, less 510 N
+constexpr uint64_t kPassTail     = 10;   // cycles from f to PULSE_READY, less 510 N
 constexpr int64_t  kPulseReach   = 128;  // samples a pulse reaches before its peak
 constexpr int64_t  kPublishSteps = 4;
 
@@ -89,8 +88,8 @@ Latencies::Latencies(const Config& config) {
   cpg = 8;
   pulse_pre = (config.lanes == 2) ? 64 : 127;
   iteration = detect + alloc + excess + cpg + pulse_pre + 3;
-  const int busy = config.pulse_beats + config.lanes - 1;
-  hold = excess + cpg + busy + 2;
+  assign = (config.lanes == 2) ? 43 : 59;
+  bank_hold = config.busy_beats + 50;
   normalize = 155 + 136 * config.carriers;
   estimate = 62 + 81 * config.carriers;
   update = 180 + 119 * config.carriers;
@@ -562,7 +561,8 @@ bool ModelState::building_at(uint64_t cycle) const {
   return cycle >= pass_origin + 1;
 }
 
-// Returns false while the free step is not yet known; step -1 means free
+// Returns false while the last held step is not yet known; step -1 means the
+// bank was never held since reset
 bool ModelState::bank_free_step(int bank, int64_t& step) {
   int last = -1;
   for (int index = static_cast<int>(windows.size()) - 1; index >= 0; --index) {
@@ -583,19 +583,23 @@ bool ModelState::bank_free_step(int bank, int64_t& step) {
   const int64_t decided_beat = final_path.next_peak / (2 * config.lanes);
   if (decided_beat < window.end_beat) return false;
 
+  // Last beat at the assignment of the last iteration, or the end of the
+  // latest peak hold
   const int64_t passed = window.end_beat - 1 + (config.iterations - 1) * latency.iteration +
-                         latency.detect + latency.alloc;
-  step = std::max(passed, window.last_hold_step) + 1;
+                         latency.assign;
+  step = std::max(passed, window.last_hold_step);
   return true;
 }
 
+// The bank is free from the cycle after its last held step, and f is the
+// later of that cycle and the earliest one the weights allow
 uint64_t ModelState::pass_ready_low() const {
   if (!pass_wanted || !pass_free_known) return kNever;
   uint64_t start = pass_earliest;
   if (pass_free_step >= 0) {
-    const uint64_t free = step_low(pass_free_step - kStepSlack);
-    if (free == kNever) return kNever;
-    start = std::max(start, free + 1);
+    const uint64_t held = step_low(pass_free_step);
+    if (held == kNever) return kNever;
+    start = std::max(start, held + 1);
   }
   return start + 510ull * count_enabled(pass_result->table) + kPassTail;
 }
@@ -605,9 +609,9 @@ uint64_t ModelState::pass_ready_high() const {
   uint64_t start = pass_earliest_high ? pass_earliest_high() : pass_earliest;
   if (start == kNever) return kNever;
   if (pass_free_step >= 0) {
-    const uint64_t free = step_high(pass_free_step + kStepSlack);
-    if (free == kNever) return kNever;
-    start = std::max(start, free + 1);
+    const uint64_t held = step_high(pass_free_step);
+    if (held == kNever) return kNever;
+    start = std::max(start, held + 1);
   }
   return start + 510ull * count_enabled(pass_result->table) + kPassTail;
 }
@@ -698,7 +702,9 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
     const uint64_t high = pass_ready_high();
     check.ready_low = low;
     check.ready_high = high;
-    if (low != kNever && start + margin >= low && (high == kNever || start <= high + margin)) {
+    // Open only while stalls leave the cycle of the completion unknown. A start
+    // in the completion cycle itself takes the pulse.
+    if (low != kNever && start + margin >= low && (high == kNever || start < high + margin)) {
       hazard(cycle, "window start near the completion of a pulse build");
     }
     if (high != kNever && start >= high) {

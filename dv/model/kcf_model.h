@@ -287,3 +287,6 @@ class Model {
 // 10 PeakEvent.guarded, PeakEvent.secondary and StartEvent.target added.
 //    The parabola excess is doubled, each iteration aims its correction at
 //    DP_LEVEL times T, and iterations after the first start secondary peaks.
+// 11 The first cycle of a pass that waits for its bank follows the bank holds
+//    of the specification exactly, and a window start in the cycle in which
+//    a pulse becomes ready takes it without a hazard.

@@ -34,7 +34,8 @@ struct Latencies {
   int cpg;
   int pulse_pre;
   int iteration;
-  int hold;
+  int assign;     // step of the assignment for beat 0 in iteration 0
+  int bank_hold;  // steps from an assignment to the end of its bank hold
   int normalize;  // C_N in cycles
   int estimate;   // C_E
   int update;     // C_U
@@ -78,7 +79,7 @@ struct Window {
   WindowRecord record{};
   Context context;
   int64_t end_beat = -1;        // first beat of the next window, -1 while open
-  int64_t last_hold_step = -1;  // latest reservation end in pipeline steps
+  int64_t last_hold_step = -1;  // last step of a peak's bank hold
   uint64_t start = 0;           // window start as assumed, the reset for window 0
   bool took_pulse = false;      // took a pulse built for the table in force
 
@@ -282,8 +283,8 @@ class ModelState {
   uint64_t pass_origin = 0;     // request or update start of the build
   uint64_t pass_earliest = 0;   // first cycle that may precede the pass
   std::function<uint64_t()> pass_earliest_high;  // kNever while open
-  bool pass_free_known = false; // the target bank's free step is known
-  int64_t pass_free_step = -1;  // step after which the target bank is free
+  bool pass_free_known = false; // the target bank's last held step is known
+  int64_t pass_free_step = -1;  // last step that holds the target bank, -1 for none
   bool pass_event = false;      // ready event queued
   std::shared_ptr<BuildResult> pass_result;
   int active_bank = 0;

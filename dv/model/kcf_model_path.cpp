@@ -231,10 +231,9 @@ void ModelState::start_pulse(IterationPath& path, int64_t m, Window& window, int
   start_log.push_back(start);
   window.record.csq_sum += c.csq;
 
-  // Reservation of the bank, counted from the allocation stage
-  const int64_t assigned = beat + int64_t{path.index} * latency.iteration + latency.detect +
-                           latency.alloc;
-  window.last_hold_step = std::max(window.last_hold_step, assigned + latency.hold);
+  // Bank hold of the peak, B + 50 steps from its assignment
+  const int64_t assigned = beat + int64_t{path.index} * latency.iteration + latency.assign;
+  window.last_hold_step = std::max(window.last_hold_step, assigned + latency.bank_hold);
 
   // Generator output added to every sample the pulse reaches
   const Pulse& pulse = window.context.build->pulse;

@@ -143,6 +143,7 @@ class Driver {
   void beat(const std::vector<kcf::Sample>& samples, bool marker) {
     ++cycle_;
     model_.push_beat(samples.data(), marker, cycle_);
+    accepted_.push_back(cycle_);
     const uint64_t pushed = model_.beats_pushed();
     while (sink_ && taken_ + config_.latency + 3 <= pushed) {
       model_.output_taken(cycle_);
@@ -183,6 +184,7 @@ class Driver {
   }
 
   const std::vector<kcf::OutputBeat>& outputs() const { return outputs_; }
+  const std::vector<uint64_t>& accepted() const { return accepted_; }
 
  private:
   kcf::Config config_;
@@ -191,6 +193,7 @@ class Driver {
   bool sink_ = true;
   uint64_t taken_ = 0;
   std::vector<kcf::OutputBeat> outputs_;
+  std::vector<uint64_t> accepted_;
 };
 
 // Lowpass prototype at twice the sample rate with its center at 1.0
@@ -1016,6 +1019,94 @@ void test_stall_hazard(const kcf::Config& config) {
     const bool flagged = !driver.model().hazards().empty();
     check(flagged != bounded, bounded ? "bounded wait is not flagged" : "long wait is flagged");
     check(driver.model().windows().back().bank == 1, "the window keeps bank 1");
+  }
+}
+
+// Last step of the bank hold of a window from the table of the Bank holds
+// section, from its last beat and the starts logged for it
+int64_t last_held_step(const kcf::Config& config, const std::vector<kcf::StartEvent>& starts,
+                       uint64_t window, int64_t end_beat) {
+  const bool large = config.lanes == 2;
+  const int64_t spacing = large ? 160 : 239;
+  const int64_t assign = large ? 43 : 59;
+  const int64_t hold = large ? 222 : 364;
+  int64_t last = end_beat - 1 + spacing * (config.iterations - 1) + assign;
+  for (const kcf::StartEvent& start : starts) {
+    if (start.window != window) continue;
+    last = std::max(last, start.beat + spacing * start.iteration + hold);
+  }
+  return last;
+}
+
+// A commit right after a swap, with the input stopped, waits for the old bank
+// until the step after its last hold
+void test_bank_wait(const kcf::Config& config) {
+  Driver driver(config);
+  driver.load_prototype(0, lowpass_prototype(0.3));
+  driver.commit({{0, 0}}, 0x6000, 8);
+  const int64_t length = 8192 * config.lanes;
+  std::vector<kcf::Sample> first(static_cast<size_t>(length), kcf::Sample{0, 0});
+  for (int k = 0; k < 4; ++k) first[length - 30 - 9 * k] = kcf::Sample{24000, 5000};
+  driver.stream(first, true);
+  driver.write(kCarOffset, 0x01000000);
+  driver.write(kCtrl, 1);
+  driver.wait(4000);
+  driver.zeros(64, true);
+  check(driver.model().windows().size() == 3 && driver.model().windows()[2].bank == 0,
+        "window 2 takes bank 0");
+
+  // Third commit while the old bank is held, then the input resumes
+  driver.write(kCarOffset, 0x02000000);
+  driver.write(kCtrl, 1);
+  const uint64_t commit = driver.cycle();
+  const uint64_t normalize = 155 + 136 * static_cast<uint64_t>(config.carriers);
+  driver.wait(normalize + 1500);
+  const kcf::ReadResult waiting = driver.read(kStatus);
+  check(waiting.exact && waiting.data == (0x1 | 0x2), "building while the bank is held");
+  driver.zeros(700, false);
+
+  const int64_t held = last_held_step(config, driver.model().starts(), 1, 8192);
+  const uint64_t free = driver.accepted().at(static_cast<size_t>(held)) + 2;
+  check(free > commit + 1 + normalize, "the pass waited for the bank");
+  const uint64_t ready = free + 1 + 510 + 9;
+  const kcf::ReadResult before = driver.model().apb_read(kStatus, ready);
+  const kcf::ReadResult after = driver.model().apb_read(kStatus, ready + 1);
+  check(before.exact && before.data == (0x1 | 0x2), "not ready in the cycle before p + 510 N + 9");
+  check(after.exact && after.data == (0x1 | 0x4), "ready from p + 510 N + 9");
+  check(driver.model().hazards().empty(), "no hazard");
+}
+
+// Window starts in the cycle before, in and after the one in which the pulse
+// of a commit is ready
+void test_start_at_ready(const kcf::Config& config) {
+  for (int offset = -1; offset <= 1; ++offset) {
+    Driver driver(config);
+    driver.load_prototype(0, lowpass_prototype(0.3));
+    driver.commit({{0, 0}}, 0x6000, 8);
+    driver.zeros(8192, true);
+    driver.write(kCarOffset, 0x01000000);
+    driver.write(kCtrl, 1);
+    const uint64_t commit = driver.cycle();
+    const uint64_t normalize = 155 + 136 * static_cast<uint64_t>(config.carriers);
+    const uint64_t ready = commit + 11 + normalize + 510;
+    const uint64_t start = ready + offset;
+    driver.set_cycle(start - 2);
+    driver.zeros(64, true);
+    const std::string when = "start " + std::to_string(offset) + " from ready";
+    const kcf::WindowRecord& window = driver.model().windows().back();
+    check(window.first_beat == 8192, when + ": window starts");
+    if (offset < 0) {
+      check(window.overrun && window.bank == 1 && !window.committed,
+            when + ": overrun, bank 1 kept");
+      const uint64_t again = start + 2 + 510 + 9;
+      check(driver.model().apb_read(kStatus, again).data == (0x9 | 0x2),
+            when + ": building after the restart");
+      check(driver.model().apb_read(kStatus, again + 1).data == (0x9 | 0x4),
+            when + ": ready after the restart");
+    } else {
+      check(!window.overrun && window.bank == 0 && window.committed, when + ": takes bank 0");
+    }
+    check(driver.model().hazards().empty(), when + ": no hazard");
   }
 }
 
@@ -2114,6 +2205,8 @@ int main() {
     run_case("build_timing" + suffix, [&] { test_build_timing(config); });
     run_case("overrun" + suffix, [&] { test_overrun(config); });
     run_case("stall_hazard" + suffix, [&] { test_stall_hazard(config); });
+    run_case("bank_wait" + suffix, [&] { test_bank_wait(config); });
+    run_case("start_at_ready" + suffix, [&] { test_start_at_ready(config); });
     run_case("swap_in_flight" + suffix, [&] { test_swap_in_flight(config); });
     run_case("recommit" + suffix, [&] { test_recommit(config); });
     run_case("commit_visibility" + suffix, [&] { test_commit_visibility(config); });
