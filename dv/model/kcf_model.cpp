@@ -591,15 +591,16 @@ bool ModelState::bank_free_step(int bank, int64_t& step) {
   return true;
 }
 
-// The bank is free from the cycle after its last held step, and f is the
-// later of that cycle and the earliest one the weights allow
+// A bank is free in a cycle when it was not held in the cycle before, so the
+// first free cycle is the second one after its last held step. f is the later
+// of that cycle and the earliest one that the weights allow.
 uint64_t ModelState::pass_ready_low() const {
   if (!pass_wanted || !pass_free_known) return kNever;
   uint64_t start = pass_earliest;
   if (pass_free_step >= 0) {
     const uint64_t held = step_low(pass_free_step);
     if (held == kNever) return kNever;
-    start = std::max(start, held + 1);
+    start = std::max(start, held + 2);
   }
   return start + 510ull * count_enabled(pass_result->table) + kPassTail;
 }
@@ -611,7 +612,7 @@ uint64_t ModelState::pass_ready_high() const {
   if (pass_free_step >= 0) {
     const uint64_t held = step_high(pass_free_step);
     if (held == kNever) return kNever;
-    start = std::max(start, held + 1);
+    start = std::max(start, held + 2);
   }
   return start + 510ull * count_enabled(pass_result->table) + kPassTail;
 }

@@ -1066,7 +1066,7 @@ void test_bank_wait(const kcf::Config& config) {
   driver.zeros(700, false);
 
   const int64_t held = last_held_step(config, driver.model().starts(), 1, 8192);
-  const uint64_t free = driver.accepted().at(static_cast<size_t>(held)) + 2;
+  const uint64_t free = driver.accepted().at(static_cast<size_t>(held)) + 3;
   check(free > commit + 1 + normalize, "the pass waited for the bank");
   const uint64_t ready = free + 1 + 510 + 9;
   const kcf::ReadResult before = driver.model().apb_read(kStatus, ready);

@@ -1226,6 +1226,7 @@ const std::vector<TestCase>& test_list() {
       {"fair_estimate", 2727, test_fair_estimate},
       {"papr_mixed", 2727, test_papr_mixed},
       {"papr_edges", 2828, test_papr_edges},
+      {"swap_near_pass", 2929, test_swap_near_pass},
   };
   return tests;
 }

@@ -182,6 +182,7 @@ void test_burst_all(TestContext& context);
 void test_straddle(TestContext& context);
 void test_reuse_stall(TestContext& context);
 void test_proto_reads(TestContext& context);
+void test_swap_near_pass(TestContext& context);
 void test_latency_all(TestContext& context);
 void test_empty_commit(TestContext& context);
 void test_stats_windows(TestContext& context);

@@ -153,6 +153,233 @@ void test_proto_reads(TestContext& context) {
 }
 
 // =============================================================================
+// swap_near_pass
+// =============================================================================
+
+namespace {
+
+// Rows of the table of the Bank holds section
+struct BankSteps {
+  int64_t spacing;  // steps between iterations
+  int64_t assign;   // assignment of a generator to a peak of beat 0
+  int64_t hold;     // last step of that peak's bank hold
+};
+
+BankSteps bank_steps(const kcf::Config& config) {
+  if (config.lanes == 2) return BankSteps{160, 43, 222};
+  return BankSteps{239, 59, 364};
+}
+
+// Last step in which a window's beats or peaks hold its bank
+int64_t last_held_step(const kcf::Config& config, const std::vector<kcf::StartEvent>& starts,
+                       uint64_t window, int64_t end_beat, bool* by_peak) {
+  const BankSteps steps = bank_steps(config);
+  int64_t last = end_beat - 1 + steps.spacing * (config.iterations - 1) + steps.assign;
+  *by_peak = false;
+  for (const kcf::StartEvent& start : starts) {
+    if (start.window != window) continue;
+    const int64_t end = start.beat + steps.spacing * start.iteration + steps.hold;
+    if (end > last) {
+      last = end;
+      *by_peak = true;
+    }
+  }
+  return last;
+}
+
+class PassRun {
+ public:
+  PassRun(Scenario& scenario, const std::vector<Setup>& tables)
+      : scenario_(scenario), bench_(scenario.bench()), tables_(tables) {}
+
+  // Input gaps between the placed cycles, with the sink always ready so that
+  // the step of a beat is the cycle after its acceptance
+  void flowing() {
+    Traffic traffic;
+    traffic.gap = 0.15;
+    bench_.set_traffic(traffic);
+  }
+
+  void dry() {
+    while (bench_.input_pending() > 0) bench_.step();
+  }
+
+  // A window of `beats` whose marker is accepted as soon as possible
+  void window(uint64_t beats) {
+    flowing();
+    scenario_.skip_next_report();
+    scenario_.queue_window(beats);
+  }
+
+  // Commit of the next table with the input stopped. Returns its access cycle.
+  uint64_t commit() {
+    scenario_.program(tables_[next_table_++ % tables_.size()]);
+    scenario_.commit();
+    return bench_.cycle();
+  }
+
+  // Window start in cycle ready + offset, where ready is the cycle that the
+  // pulse of a commit in access cycle a is ready
+  void place_start(uint64_t a, int offset) {
+    const kcf::Config& config = bench_.config();
+    const uint64_t carriers = tables_[(next_table_ - 1) % tables_.size()].carriers.size();
+    const uint64_t ready = a + 11 + normalize_cycles(config) + 510 * carriers;
+    const uint64_t start = ready + offset;
+    bench_.run(start - 2 - bench_.cycle());
+    bench_.set_traffic(Traffic{});
+    scenario_.skip_next_report();
+    const size_t marker = bench_.accepted();
+    scenario_.queue_window(kFirstBeats);
+    bench_.step();
+    require(bench_, bench_.accept_cycles().size() > marker &&
+                        bench_.accept_cycles()[marker] + 1 == start,
+            "window start in cycle " + std::to_string(start));
+    dry();
+
+    const kcf::WindowRecord& record = bench_.model().windows().back();
+    const kcf::WindowRecord& before = bench_.model().windows().at(record.window - 1);
+    const bool taken = offset >= 0;
+    if (record.overrun == taken || record.committed != taken ||
+        (record.bank == before.bank) == taken) {
+      bench_.fail("window start " + std::to_string(offset) + " cycles from the ready pulse: " +
+                  (record.overrun ? "overrun" : "no overrun") + ", bank " +
+                  std::to_string(record.bank) + " after " + std::to_string(before.bank));
+    }
+    const uint32_t flags = bench_.read(reg::kFlags);
+    if (((flags & reg::kFlagOverrun) != 0) == taken) {
+      bench_.fail("FLAGS.OVERRUN " + hex(flags) + " after a start " + std::to_string(offset) +
+                  " cycles from the ready pulse");
+    }
+    bench_.write(reg::kFlags, reg::kFlagOverrun);
+    bench_.note("window start " + std::to_string(offset) + " cycles from the ready pulse " +
+                (taken ? "takes it" : "overruns"));
+  }
+
+  // A commit just after a swap, with the input stopped while the old bank is
+  // still held. STATUS is read with its setup cycle offset from the cycle in
+  // which the pulse is ready.
+  void waiting_pass(int offset) {
+    const kcf::Config& config = bench_.config();
+    dry();
+    const std::vector<kcf::WindowRecord>& windows = bench_.model().windows();
+    const kcf::WindowRecord current = windows.back();
+    const kcf::WindowRecord previous = windows.at(current.window - 1);
+    require(bench_, current.bank_valid && previous.bank_valid && current.bank != previous.bank,
+            "swap before the waiting pass");
+    const uint64_t a = commit();
+    const uint64_t carriers = tables_[(next_table_ - 1) % tables_.size()].carriers.size();
+    const uint64_t w = a + 1 + normalize_cycles(config);
+    bench_.run(w + 600 - bench_.cycle());
+    const uint32_t waiting = bench_.read(reg::kStatus);
+    if ((waiting & (reg::kBuilding | reg::kPulseReady)) != reg::kBuilding) {
+      bench_.fail("STATUS " + hex(waiting) + " while the pass waits for its bank");
+    }
+
+    // Input again, until every peak of the old window has been decided in the
+    // last iteration and its last held step has passed
+    flowing();
+    const uint64_t resumed = static_cast<uint64_t>(current.first_beat) + kHeldBeats;
+    scenario_.queue_beats(resumed - scenario_.queued_beats());
+    dry();
+    bool by_peak = false;
+    const int64_t held = last_held_step(config, bench_.model().starts(), previous.window,
+                                        current.first_beat, &by_peak);
+    require(bench_, static_cast<uint64_t>(held) + 8 < resumed, "last held step inside the input");
+    // The step of the last held beat is the cycle after its acceptance, and the
+    // bank is free from the second cycle after that step
+    const uint64_t free = bench_.accept_cycles().at(static_cast<size_t>(held)) + 3;
+    require(bench_, free > w, "pass waiting for its bank");
+    const uint64_t first = free + 1;
+    first_cycle_ = first;
+    const uint64_t ready = first + 510 * carriers + 9;
+
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "pass waited %llu cycles for the bank held by %s to step %lld, first cycle %llu, "
+                  "STATUS read %d cycles from ready",
+                  static_cast<unsigned long long>(free - w), by_peak ? "a peak" : "the last beat",
+                  static_cast<long long>(held), static_cast<unsigned long long>(first), offset);
+    bench_.note(text);
+
+    const uint32_t status = read_at(bench_, reg::kStatus, ready + offset);
+    const uint32_t want = offset < 0 ? reg::kBuilding : reg::kPulseReady;
+    expect_bits(bench_, status, reg::kBuilding | reg::kPulseReady, want,
+                "STATUS " + std::to_string(offset) + " cycles from the ready pulse of a waiting pass");
+    bench_.check_pulse_center();
+  }
+
+  // Beats of a window queued after its first ones
+  void rest_of_window() {
+    flowing();
+    const uint64_t since = scenario_.queued_beats() - scenario_.marker_beats().back();
+    scenario_.queue_beats(kWindowBeats + 64 - since);
+    dry();
+  }
+
+  uint64_t first_cycle() const { return first_cycle_; }
+
+  static constexpr uint64_t kFirstBeats = 96;
+  static constexpr uint64_t kHeldBeats = 700;  // beyond the last held step in both builds
+
+ private:
+  Scenario& scenario_;
+  Bench& bench_;
+  std::vector<Setup> tables_;
+  size_t next_table_ = 0;
+  uint64_t first_cycle_ = 0;
+};
+
+}  // namespace
+
+// Window starts in the cycle before, in and after the one in which a
+// committed pulse is ready, each followed by a pass that waits for the bank
+// of the window before the swap, with STATUS read before, in and after its
+// ready cycle. The next window uses the pulse of the waiting pass.
+void test_swap_near_pass(TestContext& context) {
+  Bench& bench = context.bench;
+  bench.reset();
+  Setup setup;
+  setup.carriers = {one_carrier(bench, 60, -120e6), one_carrier(bench, 40, 170e6)};
+  setup.threshold_db = 6.0;
+  Setup moved = setup;
+  moved.carriers[0].offset_hz = -setup.carriers[0].offset_hz;
+  Setup wide = setup;
+  wide.carriers.push_back(one_carrier(bench, 20, 20e6));
+  Scenario scenario(context, setup);
+  scenario.configure();
+  PassRun run(scenario, {moved, wide, setup});
+  run.window(kWindowBeats + 64);
+  run.dry();
+
+  // Placed start, then a waiting pass whose pulse the next window takes
+  const int placed[] = {0, 1, -1};
+  const int read[] = {-1, 0, 1};
+  for (int round = 0; round < 3; ++round) {
+    run.place_start(run.commit(), placed[round]);
+    if (placed[round] < 0) {
+      run.rest_of_window();
+      run.window(PassRun::kFirstBeats);
+    }
+    run.waiting_pass(read[round]);
+    run.rest_of_window();
+    run.window(round < 2 ? kWindowBeats + 64 : 2000);
+    run.dry();
+
+    const kcf::WindowRecord& record = bench.model().windows().back();
+    const kcf::WindowRecord& before = bench.model().windows().at(record.window - 1);
+    require(bench, record.committed && record.bank_valid && record.bank != before.bank,
+            "window on the pulse of the waiting pass");
+    const uint64_t modelled = bench.model().builds().back().start_cycle;
+    if (modelled != run.first_cycle()) {
+      bench.fail("model starts the waiting pass in cycle " + std::to_string(modelled) +
+                 ", the bank holds give " + std::to_string(run.first_cycle()));
+    }
+  }
+  scenario.finish();
+  require(bench, count_outcome(bench, 0, kcf::PeakOutcome::Started) > 0, "no peak started");
+}
+
+// =============================================================================
 // latency_all
 // =============================================================================
 
