@@ -88,6 +88,8 @@ fair_estimate      EVM estimate against measured EVM: band-filling, single carri
                    of 60 and 20 MHz, and a carrier moved at a swap
 papr_mixed         PAPR target on channels of 20 to 100 MHz across the band, no drop
 papr_edges         PAPR target on two 100 MHz channels at the band edges, no drop
+swap_near_pass     Window starts around the ready cycle of a pass, and passes that
+                   wait for the bank of the window before a swap
 =================  ==============================================================
 
 The model tests (``make model_check``, which runs ``make -C dv/model check``)
@@ -185,6 +187,8 @@ Marker inside a measured window                      unit_synth
 Window after a swap split by the new bank record     fair_estimate, fairness
 Window start with a complete pulse                   smoke, swap_in_flight
 Window start with a build in progress                latency_all
+Window start in the cycle its pulse is ready         swap_near_pass
+Pass waiting for the bank of the previous window     swap_near_pass
 Commit with no enabled carrier                       regs
 Marker inside the minimum window                     regs
 Shadow write while a commit is pending               regs
@@ -229,11 +233,16 @@ leaves to the test.
   papr_edges  Two of 100 MHz with edges at +-440 MHz.     0.00   0.06
               Two of 100 MHz with edges at +-219 MHz.
   ==========  ==========================================  =====  =====
-* The specification does not give the pipeline step of an assignment relative
-  to the beat of its peak, so the model knows the first cycle of a pass that
-  waits for a free bank only to within four beats. Tests keep window starts
-  away from such a completion, and the model flags any start that comes near
-  one.
+* The model takes the first cycle of a pass that waits for its bank from the
+  bank holds of the specification. The last step that holds the old bank
+  comes at most 541 steps (large build) or 602 steps (small build) after the
+  step of the first beat of the window that swapped the banks, and the next
+  window starts at least 8192 steps later. A window start therefore never
+  meets a waiting pass or its completion. swap_near_pass checks the waiting
+  pass by reading STATUS in the cycle before, in and after the one in which
+  its pulse is ready, and it places window starts in the same three cycles
+  around the ready cycle of a commit's pass. The model flags a window start
+  only where stalls leave the ready cycle open.
 * A commit request and a window start that takes a complete pulse of a weight
   update can meet in one cycle. The order is free there, so the model flags
   the case and no test depends on it.
