@@ -225,6 +225,7 @@ class PassRun {
     const uint64_t carriers = tables_[(next_table_ - 1) % tables_.size()].carriers.size();
     const uint64_t ready = a + 11 + normalize_cycles(config) + 510 * carriers;
     const uint64_t start = ready + offset;
+    require(bench_, start > bench_.cycle() + 2, "input stopped before the placed start");
     bench_.run(start - 2 - bench_.cycle());
     bench_.set_traffic(Traffic{});
     scenario_.skip_next_report();
@@ -285,6 +286,7 @@ class PassRun {
     const int64_t held = last_held_step(config, bench_.model().starts(), previous.window,
                                         current.first_beat, &by_peak);
     require(bench_, static_cast<uint64_t>(held) + 8 < resumed, "last held step inside the input");
+
     // The step of the last held beat is the cycle after its acceptance, and the
     // bank is free from the second cycle after that step
     const uint64_t free = bench_.accept_cycles().at(static_cast<size_t>(held)) + 3;
