@@ -258,11 +258,21 @@ module kcf_cover_window (
     input logic building,
     input logic commit_apply,
     input logic evt_short_window,
-    input logic bank_valid
+    input logic bank_valid,
+    input logic pulse_ready
 );
 
   // Set by a commit that takes the new bank, until the end of that window
   logic swapped_q;
+  logic ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= pulse_ready;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,6 +287,9 @@ module kcf_cover_window (
 
   c_start_while_building :
   cover property (@(posedge clk) disable iff (!rst_n) window_start && building);
+
+  c_start_at_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) window_take && pulse_ready && !ready_q);
 
   c_commit_empty_table :
   cover property (@(posedge clk) disable iff (!rst_n) commit_apply && !window_take);
@@ -327,6 +340,32 @@ module kcf_cover_tap #(
 
   c_saturation_injected :
   cover property (@(posedge clk) disable iff (!rst_n) pushed_q && railed);
+endmodule
+
+// -----------------------------------------------------------------------------
+// Pulse synthesis
+// -----------------------------------------------------------------------------
+
+module kcf_cover_synth (
+    input logic clk,
+    input logic rst_n,
+    input logic waiting,
+    input logic pass_start
+);
+
+  // A pass that found its bank held and started once the bank was free
+  logic waited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= 1'b0;
+    end else begin
+      waited_q <= waiting;
+    end
+  end
+
+  c_pass_waited_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_start && waited_q);
 endmodule
 
 // -----------------------------------------------------------------------------
@@ -465,7 +504,15 @@ bind kcf_window kcf_cover_window u_cover_window (
     .building        (building),
     .commit_apply    (commit_apply),
     .evt_short_window(evt_short_window),
-    .bank_valid      (bank_valid)
+    .bank_valid      (bank_valid),
+    .pulse_ready     (pulse_ready)
+);
+
+bind kcf_synth kcf_cover_synth u_cover_synth (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .waiting   (state_q == BUILD_BANK && !bank_free),
+    .pass_start(pass_start)
 );
 
 bind kcf_fair_tap kcf_cover_tap #(

@@ -32,6 +32,8 @@ PLAN_POINTS = {
     "Window after a swap split by the new bank record": ["c_swap_window_end"],
     "Window start with a complete pulse": ["c_start_with_pulse"],
     "Window start with a build in progress": ["c_start_while_building"],
+    "Window start in the cycle its pulse is ready": ["c_start_at_ready"],
+    "Pass waiting for the bank of the previous window": ["c_pass_waited_bank"],
     "Commit with no enabled carrier": ["c_commit_empty_table"],
     "Marker inside the minimum window": ["c_short_window_marker"],
     "Shadow write while a commit is pending": ["c_shadow_write_pending"],
