@@ -229,13 +229,31 @@ the pulse generator (``c_q`` to ``prod_iq``), followed by the first product of
 the reciprocal square root. The pulse memory writes are not among the ten
 worst stages. Almost all of the synthesis time is spent in ABC.
 
-The large build has not been synthesized to the end with the current RTL.
-Before each generator had its own write register, ``make synth`` gave
-1,043,380 cells, 177,275 um2 and a worst setup slack of -1170.7 ps. Every one
-of the 3,072 failing endpoints was a write data pin of a pulse memory, because
-synthesis merged the three per-iteration write registers into one flop that
-drove all 96 pulse memories. Every path with logic met timing, with at least
-428.5 ps of slack.
+The results of ``make synth`` for the large build, from the same RTL, are
+given in the table below.
+
+====================================  ==========================================
+Quantity                              Value
+====================================  ==========================================
+Synthesis wall time                   1 h 56 min
+Synthesis peak memory                 4.80 GB
+Cells                                 1,049,514
+Area                                  179,219 um2
+Macro area                            38,526 um2 (104 + 10 macros)
+Flop area                             36,696 um2
+Worst setup slack                     366.1 ps
+Total negative slack                  0 ps
+Failing endpoints                     0
+Worst hold slack, ideal clock         66.0 ps
+====================================  ==========================================
+
+The ten worst paths all run from a correction coefficient to a product
+register of a pulse generator (``c_i`` or ``c_q`` to ``prod_*``). Before
+each generator had its own pulse write register, the same run gave a worst
+slack of -1170.7 ps on 3,072 write data pins of the pulse memories, because
+synthesis had merged the per-iteration write registers into one flop that
+drove all 96 memories. With one register per generator kept apart, no write
+path is among the worst.
 
 Units
 =====

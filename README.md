@@ -162,7 +162,7 @@ delay.
 
 | Run | Cells | Area | Worst setup slack | Make target |
 |---|---|---|---|---|
-@@SYNLARGE@@
+| Large build, whole block | 1,049,514 | 179,219 um2 | +366.1 ps | `make synth` |
 | Small build, whole block | 449,099 | 80,494 um2 | +412.4 ps | `make synth SYN_BUILD=small` |
 | kcf_detect, large | 123,534 | 17,238 um2 | +334.2 ps | `make synth-unit-kcf_detect` |
 | kcf_alloc, large | 4,704 | 707 um2 | +738.9 ps | `make synth-unit-kcf_alloc` |
@@ -173,7 +173,11 @@ delay.
 | kcf_regs, large | 19,243 | 2,659 um2 | +579.1 ps | `make synth-unit-kcf_regs` |
 | kcf_ctrl, large, ripple-carry adders | 74,042 | 12,374 um2 | +59.9 ps | `make synth-unit-kcf_ctrl SYN_CARRY=ripple` |
 
-@@SYNNOTE@@
+Both builds were synthesized whole from the RTL of commit 91c512c, which
+differs from this one only in the split of the weight loop into two modules
+with the same registers (matched by eqy in both builds). Every path meets the
+clock with no failing endpoint, and the worst stage of both builds is the
+product of a correction coefficient and a pulse tap in the generators.
 
 The block is laid out unit by unit with the OpenROAD flow (`make pnr`), from
 one config and one SDC, at corners WC and BC. A unit over 40,000 cells is laid
