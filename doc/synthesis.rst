@@ -247,8 +247,9 @@ Failing endpoints                     0
 Worst hold slack, ideal clock         66.0 ps
 ====================================  ==========================================
 
-The ten worst paths all run from a correction coefficient to a product
-register of a pulse generator (``c_i`` or ``c_q`` to ``prod_*``). Before
+Nine of the ten worst paths run from a correction coefficient to a product
+register of a pulse generator (``c_i`` or ``c_q`` to ``prod_*``), and the
+tenth is a partial product of a multiplier in ``kcf_excess``. Before
 each generator had its own pulse write register, the same run gave a worst
 slack of -1170.7 ps on 3,072 write data pins of the pulse memories, because
 synthesis had merged the per-iteration write registers into one flop that
