@@ -277,9 +277,7 @@ Backpressure for more than one pulse length         ``c_long_backpressure``     
 Reset with pulses running and a build in progress   ``c_reset_in_operation``       1       reset_mid
 ==================================================  =============================  ======  =========================
 
-Every cover point was hit. The window start with a build in progress is
-reached by latency_all, not by swap_in_flight, which the test plan names for
-it.
+Every cover point was hit.
 
 The cover statements are defined as follows where the name alone leaves room.
 

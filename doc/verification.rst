@@ -15,7 +15,8 @@ Approach
 ********
 
 The block has one transaction-level reference model in C++ (``dv/model``). It
-was written from this specification alone, without reading the RTL, and it
+was written from the Kohima-CFR Interface Specification alone, without reading
+the RTL, and it
 predicts every output beat, every peak decision, every generator start with its
 correction and every published statistic bit for bit. A double-precision model
 takes the peak, allocation, bank and weight decisions of the fixed-point model
