@@ -678,10 +678,11 @@ rules below. The test passes when no sample breaks a rule.
 Results
 =======
 
-The runs below used the small netlist written by ``make synth SYN_BUILD=small``
-from RTL commit ``91c512c392a67762aaf05c188d8b1aa5988e4e88``. It has 449,099
-cells, among them 52 ``fakeram7_256x32`` and 4 ``fakeregfile_128x64`` macros,
-and no other macro type. The tool was Icarus Verilog 13.0, and the testbench
+The runs below used the netlists written by ``make synth SYN_BUILD=small`` and
+``make synth`` from RTL commit ``91c512c392a67762aaf05c188d8b1aa5988e4e88``.
+The small netlist has 449,099 cells, among them 52 ``fakeram7_256x32`` and 4
+``fakeregfile_128x64`` macros, and the large one 1,049,514 cells with 104 and
+10 of them. Neither has another macro type. The tool was Icarus Verilog 13.0, and the testbench
 was compiled with g++ 12. The machine was shared with layout and synthesis
 runs, so the times are those of a loaded machine. The results are given in
 the table below.
@@ -696,8 +697,9 @@ Run                Result                               Wall time, peak memory
 ``gate-x``         Pass. Every control output known,    3 min 51 s, of which 72 s
                    and the ports open, in all 200       to compile. 5.5 GB at the
                    cycles after the release             peak
-``gate-x-large``   Not run. The synthesis of the large  About 12 GB to compile,
-                   build had not written its netlist    by the small run
+``gate-x-large``   Pass. Every control output known,    7 min 10 s, of which
+                   and the ports open, in all 200       149 s to compile. 12.6 GB
+                   cycles after the release             at the peak
 =================  ===================================  ===========================
 
 The error of the ``gate-sim`` output against the double-precision model was
@@ -715,6 +717,6 @@ the first 958 output beats and failed at beat 958, one LSB off in I, after
 What was not run
 ================
 
-No test other than ``smoke_short`` and the reset check ran on a netlist, and
-no test ran on the large netlist. There was no simulation with back-annotated
+No test other than ``smoke_short`` and the reset checks ran on a netlist, and
+only the reset check ran on the large netlist. There was no simulation with back-annotated
 delays.
