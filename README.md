@@ -205,6 +205,7 @@ Verification figures, each from the make target named:
 | Formal proofs of allocation (first and later iteration) and generator ownership, both builds | 6 proofs complete by k-induction (unbounded), 4 cover runs reach every cover | `make formal` |
 | Planted faults | @@MUTANTS@@ | `make mutants`, `make mutants-eqy` |
 | Netlist of the small build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c | `make gate-x` |
+| Netlist of the large build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c | `make gate-x-large` |
 | Top-level test on the netlist of the small build | smoke_short passes, with 1,040 output beats bit-exact with the reference model over 3,493 cycles, on the netlist of commit 91c512c | `make gate-sim` |
 
 ## Known issues
