@@ -563,48 +563,73 @@ Results
 =======
 
 The runs that finished are given in the table below, as printed by
-``make pnr-report``. Slack is in ps, and the cell count leaves out fill and tap
-cells.
+``make pnr-report``. Every run read RTL that is identical to commit 91c512c.
+The commit column names the tree of the run, and the later commits among them
+changed only layout run files. Slack is in ps, and the cell count leaves out
+fill and tap cells.
 
-===========  =====  =======  =====  ======  ====  ========  =======  ========  =======  ========  ===
-Run          Build  Commit   Cells  Area    Util  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC
-                                    (um2)
-===========  =====  =======  =====  ======  ====  ========  =======  ========  =======  ========  ===
-kcf_alloc    Large  0555528  6,536  811     51%   608.3     13.5     831.7     24.4     0         0
-kcf_cpg_sum  Large  37a82ce  1,995  261     47%   1057.1    16.7     1315.6    28.3     0         0
-===========  =====  =======  =====  ======  ====  ========  =======  ========  =======  ========  ===
+==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
+Run                 Unit        Scope      Commit   Cells   Area    Util  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC
+                                                            (um2)
+==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
+kcf_cancel          kcf_cancel  whole      91c512c  15,897  2,524   44%   206.8     74.8     940.6     14.7     0         0
+kcf_cpg_gen         kcf_cpg     submodule  91c512c  20,305  3,944   41%   222.6     82.1     1182.2    37.0     0         0
+kcf_cpg_sum         kcf_cpg     submodule  91c512c  1,995   261     47%   1057.1    16.7     1315.6    28.3     0         0
+kcf_fair_math       kcf_fair    submodule  ee55851  7,994   985     46%   315.9     44.0     1224.1    32.7     0         0
+kcf_fair_tap        kcf_top     submodule  bdce009  12,093  2,601   43%   357.6     51.3     1257.5    18.0     0         0
+kcf_window          kcf_ctrl    submodule  bdce009  1,558   184     51%   691.5     19.5     881.5     33.3     0         0
+kcf_excess_mul      kcf_excess  submodule  82491f8  4,405   559     41%   333.5     17.6     986.5     31.0     0         0
+kcf_excess_recip    kcf_excess  submodule  ee55851  9,126   1,201   41%   508.5     35.7     1234.2    40.1     0         0
+kcf_excess_rsqrt    kcf_excess  submodule  ee55851  12,199  1,590   41%   430.0     38.6     1240.1    31.6     0         0
+==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
 
-Both runs pass. Their RTL is the same, because no RTL file changed between the
-two commits. ``kcf_alloc`` was placed and routed with repair margins of zero,
-since the margins were added to the settings after its timing repair steps.
+Every run in the table passes, with every net routed, no DRC violation and
+positive setup and hold slack at both corners.
 
 Open runs
 =========
 
-The runs in the table below did not finish. The slack given for a run killed
-in detailed routing is the flow's estimate after global routing, the worst of
-both corners.
+The runs in the table below did not finish. They are the second attempt at
+the layout of the block. The slack given for a run stopped in detailed routing
+is the flow's estimate after global routing at the WC corner.
 
-=============  ========================================================================
-Run            State
-=============  ========================================================================
-kcf_cancel     Killed in detailed routing when the machine ran out of memory, twice:
-               at 136 violations in the third iteration, and again in the second
-               iteration after a restart from the global route. After global routing:
-               16,740 cells, 2 macros, 44% utilization, setup slack 174.7 ps, hold
-               slack 17.8 ps.
-kcf_regs       Killed in the first iteration of detailed routing when the machine ran
-               out of memory. After global routing: 26,487 cells, 46% utilization,
-               setup slack 455.8 ps, hold slack 38.5 ps.
-kcf_cpg_gen    Not finished. After clock tree synthesis:
-               setup slack 225.6 ps, hold slack 15.1 ps (19,791 cells from synthesis).
-kcf_synth      Not run. The flow's synthesis stops at its memory check, because the
-               sine table is read as two constant memories of 2048 x 17 bits. The
-               run file raises the check above them, and the flow's synthesis then
-               gives 24,500 cells.
-=============  ========================================================================
+===================  ========================================================================
+Run                  State
+===================  ========================================================================
+kcf_alloc            Stopped in clock tree synthesis. Hold repair found 584 endpoints
+                     with hold violations, the worst at -96.8 ps, and reached the flow's
+                     limit of hold buffers (20% of the cells) after 1,251 buffers. A run
+                     on the RTL before the secondary-peak rules (commit 0555528, 6,536
+                     cells) passed every check, with setup and hold slack of 608.3 and
+                     13.5 ps at WC and 831.7 and 24.4 ps at BC.
+kcf_synth            Stopped in clock tree synthesis in the same way. Hold repair found
+                     1,498 endpoints with hold violations, the worst at -253.5 ps on a
+                     reset pin, and reached the limit after 5,295 buffers (24,500 cells
+                     from synthesis).
+kcf_regs             Stopped in the first iteration of detailed routing after 27 minutes,
+                     to give its memory to the other runs. After global routing: 26,487
+                     cells, setup slack 388.6 ps, hold slack 39.1 ps.
+kcf_detect_back      Stopped in detailed routing when the runs were stopped for this
+                     release.
+kcf_excess_front     Stopped in detailed routing when the runs were stopped for this
+                     release.
+kcf_detect_guard     Stopped in global placement, to give its cores to the runs closer to
+                     the end.
+kcf_excess_back      Stopped in global placement for the same reason.
+kcf_fair_shell       Not started.
+kcf_fair_loop        Not started.
+kcf_detect_front     Not started.
+kcf_detect_halfband  Not started.
+===================  ========================================================================
 
-The runs of the split units ``kcf_excess``, ``kcf_detect`` and ``kcf_fair``
-have not been placed yet. No setup or hold failure has been found in layout so far, so no
-failing path is listed. ``make pnr`` as a whole has not passed, and the gate-level
-simulation of a routed netlist has not been run.
+The hold failures of ``kcf_alloc`` and ``kcf_synth`` are input paths. The
+minimum input delay of 50 ps is counted from the ideal clock edge, while the
+capturing flops see the clock after the insertion delay of the routed clock
+tree, so every input that feeds a flop through little logic misses hold by
+about that insertion delay. In the block, the launching flops of the
+neighbouring unit sit on the same tree, so these paths are an artifact of
+running a unit alone. The constraints were left as they are, because the fix
+(minimum input delays that include the insertion delay of the launching
+clock) would change the constraints under which the other runs passed. No
+setup failure has been found in layout. ``make pnr`` as a whole has not
+passed.

@@ -187,9 +187,22 @@ scopes and what no run covers are given in Kohima-CFR Synthesis, Timing and
 Layout, section Layout. The table below holds every run that finished, as
 printed by `make pnr-report`, with slack in ps.
 
-@@PNRTABLE@@
+| Run | Unit | Scope | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC |
+|---|---|---|---|---|---|---|---|---|---|---|
+| kcf_cancel | kcf_cancel | whole | 15,897 | 2,524 um2 | 44% | 206.8 | 74.8 | 940.6 | 14.7 | 0 |
+| kcf_cpg_gen | kcf_cpg | submodule | 20,305 | 3,944 um2 | 41% | 222.6 | 82.1 | 1182.2 | 37.0 | 0 |
+| kcf_cpg_sum | kcf_cpg | submodule | 1,995 | 261 um2 | 47% | 1057.1 | 16.7 | 1315.6 | 28.3 | 0 |
+| kcf_fair_math | kcf_fair | submodule | 7,994 | 985 um2 | 46% | 315.9 | 44.0 | 1224.1 | 32.7 | 0 |
+| kcf_fair_tap | kcf_top | submodule | 12,093 | 2,601 um2 | 43% | 357.6 | 51.3 | 1257.5 | 18.0 | 0 |
+| kcf_window | kcf_ctrl | submodule | 1,558 | 184 um2 | 51% | 691.5 | 19.5 | 881.5 | 33.3 | 0 |
+| kcf_excess_mul | kcf_excess | submodule | 4,405 | 559 um2 | 41% | 333.5 | 17.6 | 986.5 | 31.0 | 0 |
+| kcf_excess_recip | kcf_excess | submodule | 9,126 | 1,201 um2 | 41% | 508.5 | 35.7 | 1234.2 | 40.1 | 0 |
+| kcf_excess_rsqrt | kcf_excess | submodule | 12,199 | 1,590 um2 | 41% | 430.0 | 38.6 | 1240.1 | 31.6 | 0 |
 
-@@PNRNOTE@@
+Every run read RTL identical to commit 91c512c. Every run in the table passes,
+with every net routed, no DRC violation and positive setup and hold slack at
+both corners. The runs that did not finish are listed under Known issues, so
+`make pnr` as a whole has not passed.
 
 Verification figures, each from the make target named:
 
@@ -197,13 +210,13 @@ Verification figures, each from the make target named:
 |---|---|---|
 | Lint, Verilator -Wall and slang, both builds | no warning, every waiver with a reason | `make lint` |
 | Elaboration in Yosys, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Model tests | @@MODELTESTS@@ | `make test` |
-| Top-level tests, both builds | @@TOPTESTS@@ | `make test` |
+| Model tests | 86 cases pass, among them the cases that the design review cites | `make test` |
+| Top-level tests, both builds | 31 tests per build: 30 pass in the large build and 28 in the small, with 1 and 3 known failures | `make test` |
 | Unit tests (detection, correction, control cluster, weight loop) | all pass in both builds | `make test` |
 | Seed sweep, 23 tests on ten further seeds, both builds | 456 of 460 runs pass, the 4 others are the fair_swap spread misses of the large build, with no mismatch, assertion or hang | `make sweep` |
-| Line and branch coverage, merged over both builds | @@COVERAGE@@ | `make coverage` |
+| Line and branch coverage, merged over both builds | 99.3% of lines, 98.9% of branches, every cover point of the test plan hit | `make coverage` |
 | Formal proofs of allocation (first and later iteration) and generator ownership, both builds | 6 proofs complete by k-induction (unbounded), 4 cover runs reach every cover | `make formal` |
-| Planted faults | @@MUTANTS@@ | `make mutants`, `make mutants-eqy` |
+| Planted faults | 28 of 28 active rows killed, 1 proved equivalent, 1 waived | `make mutants`, `make mutants-eqy` |
 | Netlist of the small build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c | `make gate-x` |
 | Netlist of the large build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c | `make gate-x-large` |
 | Top-level test on the netlist of the small build | smoke_short passes, with 1,040 output beats bit-exact with the reference model over 3,493 cycles, on the netlist of commit 91c512c | `make gate-sim` |
@@ -225,4 +238,7 @@ the model, an assertion or a stop.
 | Fairness spread after a swap on further seeds | On 4 of the 10 seeds of `make sweep` the large build reaches an EVM/budget spread of 1.163 to 1.177 in one window after the swap in fair_swap, against 1.15. The model alone gives the same figures, so the weight loop, not the RTL, misses the target there. The small build stays within 1.126. |
 | Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output and splits it by w_k^2 E_k. For pulses that do not overlap this is the same sum, and it also counts overlapping pulses and output saturation. It was chosen because it is the only one of three definitions that gets the total right (Design Review, section Injected-energy estimate). |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
-@@KNOWNSIGNOFF@@
+| Layout of kcf_alloc and kcf_synth | Both runs stop in clock tree synthesis, where hold repair reaches the flow's limit of hold buffers (20% of the cells). The failing paths run from input ports to flops through little logic: the minimum input delay of 50 ps is counted from the ideal clock edge, while the capturing flops see the clock after the insertion delay of the routed tree, so these inputs miss hold by up to 97 ps (kcf_alloc) and 254 ps (kcf_synth). In the block the launching flops sit on the same tree. The fix is a minimum input delay that includes the insertion delay of the launching clock, which was not applied because it would change the constraints under which the other runs passed. kcf_alloc passed every check on the RTL before the secondary-peak rules. |
+| Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_detect_back and kcf_excess_front were stopped in detailed routing, kcf_detect_guard and kcf_excess_back were stopped in global placement, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband were not started, when the layout runs were stopped for this release. Runs of about 20,000 cells took 40 to 70 minutes each, four at a time. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. |
+| Layout coverage | The three narrower multipliers of kcf_excess, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
+| Gate-level simulation | One shortened smoke test (smoke_short, 3,493 cycles) and the reset checks ran on the netlists. No other test, and no simulation with back-annotated delays, ran on a netlist. |
