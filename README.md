@@ -239,6 +239,6 @@ the model, an assertion or a stop.
 | Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output and splits it by w_k^2 E_k. For pulses that do not overlap this is the same sum, and it also counts overlapping pulses and output saturation. It was chosen because it is the only one of three definitions that gets the total right (Design Review, section Injected-energy estimate). |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
 | Layout of kcf_alloc and kcf_synth | Both runs stop in clock tree synthesis, where hold repair reaches the flow's limit of hold buffers (20% of the cells). The failing paths run from input ports to flops through little logic: the minimum input delay of 50 ps is counted from the ideal clock edge, while the capturing flops see the clock after the insertion delay of the routed tree, so these inputs miss hold by up to 97 ps (kcf_alloc) and 254 ps (kcf_synth). In the block the launching flops sit on the same tree. The fix is a minimum input delay that includes the insertion delay of the launching clock, which was not applied because it would change the constraints under which the other runs passed. kcf_alloc passed every check on the RTL before the secondary-peak rules. |
-| Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_detect_back and kcf_excess_front were stopped in detailed routing, kcf_detect_guard and kcf_excess_back were stopped in global placement, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband were not started, when the layout runs were stopped for this release. Runs of about 20,000 cells took 40 to 70 minutes each, four at a time. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. |
+| Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_detect_back was stopped and kcf_excess_front killed by the machine running out of memory in detailed routing, both with positive setup and hold slack after global routing, kcf_detect_guard and kcf_excess_back were stopped in global placement, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband were not started, when the layout runs were stopped for this release. Runs of about 20,000 cells took 40 to 70 minutes each, four at a time. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. |
 | Layout coverage | The three narrower multipliers of kcf_excess, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
 | Gate-level simulation | One shortened smoke test (smoke_short, 3,493 cycles) and the reset checks ran on the netlists. No other test, and no simulation with back-annotated delays, ran on a netlist. |
