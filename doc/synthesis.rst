@@ -609,11 +609,11 @@ kcf_synth            Stopped in clock tree synthesis in the same way. Hold repai
 kcf_regs             Stopped in the first iteration of detailed routing after 27 minutes,
                      to give its memory to the other runs. After global routing: 26,487
                      cells, setup slack 388.6 ps, hold slack 39.1 ps.
-kcf_detect_back      Stopped in the third iteration of detailed routing when the runs were
-                     stopped for this release. After global routing: 12,717 cells from
-                     synthesis, setup slack 480.3 ps, hold slack 36.6 ps.
-kcf_excess_front     Killed in the second iteration of detailed routing when the machine
-                     ran out of memory. After global routing: 20,204 cells from
+kcf_detect_back      Stopped in detailed routing, with violations still open, when the
+                     runs were stopped for this release. After global routing: 12,717
+                     cells from synthesis, setup slack 480.3 ps, hold slack 36.6 ps.
+kcf_excess_front     Killed in detailed routing, with violations still open, when the
+                     machine ran out of memory. After global routing: 20,204 cells from
                      synthesis, setup slack 369.6 ps, hold slack 33.2 ps.
 kcf_detect_guard     Stopped in global placement, to give its cores to the runs closer to
                      the end.
