@@ -85,13 +85,12 @@ Results
 *******
 
 The figures per module are given in the table below. They were measured
-with ``make coverage`` on every top-level test that passes (29 in the large
-build and 27 in the small) and with the unit testbenches of detection,
-correction, the control cluster and the weight loop. The known failures
-(fairness in both builds, papr_mixed and papr_edges in the small build) did
-not contribute. The run took 343 s on a shared, heavily loaded machine. Its
-instrumented models had been built beforehand, one at a time with two compile
-jobs, so the time is that of the test runs and the report.
+with ``make coverage``, run by ``.ci/run`` on a clean clone, on every
+top-level test that passes (30 in the large build and 28 in the small) and
+with the unit testbenches of detection, correction, the control cluster and
+the weight loop. The known failures (fairness in both builds, papr_mixed and
+papr_edges in the small build) did not contribute. The run took 842 s beside the
+other CI stages, with the compilation of its instrumented models.
 
 ================  =====================  ===================
 Module            Lines                  Branches
@@ -112,7 +111,8 @@ kcf_fair          41/41 (100%)           47/48 (97.9%)
 kcf_fair_acc      15/15 (100%)           10/10 (100%)
 kcf_fair_div      23/23 (100%)           12/12 (100%)
 kcf_fair_log      24/24 (100%)           10/10 (100%)
-kcf_fair_loop     241/248 (97.2%)        62/64 (96.9%)
+kcf_fair_loop     90/90 (100%)           10/10 (100%)
+kcf_fair_loop_dp  151/158 (95.6%)        54/56 (96.4%)
 kcf_fair_math     107/107 (100%)         34/34 (100%)
 kcf_fair_operand  35/35 (100%)           10/10 (100%)
 kcf_fair_split    11/11 (100%)           18/18 (100%)
@@ -130,13 +130,8 @@ kcf_synth         60/60 (100%)           34/34 (100%)
 kcf_synth_dp      108/110 (98.2%)        23/24 (95.8%)
 kcf_top           6/6 (100%)             4/4 (100%)
 kcf_window        51/51 (100%)           14/14 (100%)
-All               1487/1498 (99.3%)      610/617 (98.9%)
+All               1487/1498 (99.3%)      612/619 (98.9%)
 ================  =====================  ===================
-
-The row of kcf_fair_loop was measured before the weight loop was split into
-kcf_fair_loop and kcf_fair_loop_dp, and it covers both. The split changed no
-logic, and the points that the row leaves uncovered now lie in
-kcf_fair_loop_dp. Coverage has not been measured again since the split.
 
 **********
 Exclusions
@@ -268,6 +263,8 @@ Window after a swap split by the new bank record    ``c_swap_window_end``       
 Window start with a complete pulse                  ``c_start_with_pulse``         351     smoke, swap_in_flight and
                                                                                            others
 Window start with a build in progress               ``c_start_while_building``     10      latency_all
+Window start in the cycle its pulse is ready        ``c_start_at_ready``           2       swap_near_pass
+Pass waiting for the bank of the previous window    ``c_pass_waited_bank``         14      swap_near_pass, kcf_ctrl
 Commit with no enabled carrier                      ``c_commit_empty_table``       10      regs, empty_commit
 Marker inside the minimum window                    ``c_short_window_marker``      12      regs
 Shadow write while a commit is pending              ``c_shadow_write_pending``     4       regs
