@@ -4,11 +4,7 @@
 // =============================================================================
 
 module kcf_axis_slice #(
-    /* verilator lint_off UNUSEDPARAM */
-    // Taken for uniformity with every other module, no build dependence here
-    parameter kcf_pkg::kcf_cfg_t CFG    = kcf_pkg::KCF_CFG,
-    /* verilator lint_on UNUSEDPARAM */
-    parameter type               data_t = logic            [31:0]
+    parameter type data_t = logic [31:0]
 ) (
     input  logic  clk,
     input  logic  rst_n,

@@ -52,7 +52,6 @@ module kcf_cancel #(
   logic [ DELAY-1:0] win_line_q;
 
   kcf_delay #(
-      .CFG  (CFG),
       .DELAY(DELAY),
       .WIDTH(BEAT_W),
       .PACK (PACK)

@@ -167,7 +167,6 @@ module kcf_cpg_gen #(
       end
 
       kcf_ram_1p #(
-          .CFG  (CFG),
           .DEPTH(2 ** PULSE_ADDR_W),
           .WIDTH(WORD_W)
       ) u_ram (

@@ -4,10 +4,9 @@
 // =============================================================================
 
 module kcf_delay #(
-    parameter kcf_pkg::kcf_cfg_t CFG   = kcf_pkg::KCF_CFG,
-    parameter int unsigned       DELAY = 157,
-    parameter int unsigned       WIDTH = 64,
-    parameter int unsigned       PACK  = 1
+    parameter int unsigned DELAY = 157,
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned PACK  = 1
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -149,7 +148,6 @@ module kcf_delay #(
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     kcf_ram_1r1w #(
-        .CFG  (CFG),
         .DEPTH(MACRO_DEPTH),
         .WIDTH(WORD_W)
     ) u_ram (

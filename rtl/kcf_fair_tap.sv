@@ -50,7 +50,6 @@ module kcf_fair_tap #(
   logic                         last_win_q;
 
   kcf_delay #(
-      .CFG  (CFG),
       .DELAY(LATENCY + 1),
       .WIDTH(BEAT_W),
       .PACK (PACK)

@@ -4,13 +4,9 @@
 // =============================================================================
 
 module kcf_ram_1r1w #(
-    /* verilator lint_off UNUSEDPARAM */
-    // Taken for uniformity with every other module, no build dependence here
-    parameter kcf_pkg::kcf_cfg_t CFG    = kcf_pkg::KCF_CFG,
-    /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned       DEPTH  = 128,
-    parameter int unsigned       WIDTH  = 64,
-    parameter type               data_t = logic            [WIDTH-1:0]
+    parameter int unsigned DEPTH  = 128,
+    parameter int unsigned WIDTH  = 64,
+    parameter type         data_t = logic [WIDTH-1:0]
 ) (
     input  logic                      clk,
     input  logic                      we,

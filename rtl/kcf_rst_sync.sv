@@ -3,12 +3,7 @@
 // Reset synchronizer, asynchronous assert, synchronous release
 // =============================================================================
 
-module kcf_rst_sync #(
-    /* verilator lint_off UNUSEDPARAM */
-    // Taken for uniformity with every other module, no build dependence here
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
-    /* verilator lint_on UNUSEDPARAM */
-) (
+module kcf_rst_sync (
     input  logic clk,
     input  logic rst_n,
     output logic rst_n_sync

@@ -229,7 +229,6 @@ module kcf_synth #(
   assign proto_rsp.rdata = port_rdata;
 
   kcf_ram_1p #(
-      .CFG  (CFG),
       .DEPTH(CFG.slots * PROTO_WORDS),
       .WIDTH(32)
   ) u_proto_ram (

@@ -60,9 +60,7 @@ module kcf_top #(
 
   logic rst_n_sync;
 
-  kcf_rst_sync #(
-      .CFG(CFG)
-  ) u_rst_sync (
+  kcf_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
       .rst_n_sync(rst_n_sync)
@@ -83,7 +81,6 @@ module kcf_top #(
   assign s_axis_beat.iq     = s_axis_tdata;
 
   kcf_axis_slice #(
-      .CFG   (CFG),
       .data_t(stream_t)
   ) u_in_slice (
       .clk      (clk),
@@ -331,7 +328,6 @@ module kcf_top #(
   assign out_beat.iq     = stage_iq[ITERS];
 
   kcf_axis_slice #(
-      .CFG   (CFG),
       .data_t(stream_t)
   ) u_out_slice (
       .clk      (clk),
