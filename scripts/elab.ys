@@ -3,7 +3,7 @@
 # Elaboration checks of the whole design
 # =============================================================================
 
-hierarchy -check -top kcf_top
+hierarchy -check -auto-top
 proc
 flatten
 opt_clean

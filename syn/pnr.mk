@@ -16,7 +16,8 @@ PNR_CORES ?= 2
 PNR_MAX_CELLS ?= 40000
 PNR_FLOW  ?= $(MAKE) --no-print-directory -C $(FLOW_HOME)
 
-.PHONY: pnr pnr-report $(PNR_RUNS:%=pnr-unit-%) $(PNR_RUNS:%=pnr-corners-%)
+.PHONY: pnr pnr-report $(PNR_RUNS:%=pnr-unit-%) $(PNR_RUNS:%=pnr-corners-%) \
+        $(PNR_RUNS:%=pnr-latency-%)
 
 pnr: $(PNR_RUNS:%=pnr-unit-%)
 	$(MAKE) --no-print-directory pnr-report
@@ -63,3 +64,13 @@ $(PNR_RUNS:%=pnr-corners-%): pnr-corners-%:
 	  RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=6_corners \
 	  run 2>&1 | tee $(PNR_OUT)/$*/corners.log
 	@! grep -E "^(\[ERROR|Error)" $(PNR_OUT)/$*/corners.log
+
+# Clock insertion delay and clock-to-output of a routed run, the source of the
+# minimum input delay of the layout constraints
+$(PNR_RUNS:%=pnr-latency-%): pnr-latency-%:
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* \
+	  RUN_SCRIPT=$(abspath syn/pnr/latency.tcl) RUN_LOG_NAME_STEM=6_latency \
+	  run 2>&1 | tee $(PNR_OUT)/$*/latency.log
+	@! grep -E "^(\[ERROR|Error)" $(PNR_OUT)/$*/latency.log
+	@test -s $(PNR_OUT)/$*/reports/asap7/$*/base/6_latency.rpt
