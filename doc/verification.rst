@@ -447,6 +447,157 @@ the change in place (``+study=chosen``). With the exact height the edge pair
 still reaches 7.32 dB, and the mixed set needs a third iteration, or every
 secondary peak started with no reserve and no drop, to reach 7.31 dB.
 
+******************
+EVM estimate study
+******************
+
+The per-carrier EVM estimate of the weight loop and the candidates for a new
+estimator were compared with the EVM that the testbench measures, on the
+reference model alone. ``make evm_study`` runs ``kcf_tb +test=fairness
++estimate=8 +study=evm`` and the same for fair_estimate in both builds
+(``dv/tb/kcf_tb_evm_study.cpp``). It takes every carrier and window that the
+two tests check, on 8 seeds from each test's own seed, and
+``EVM_STUDY_FIRST=7000`` repeats the run on the 8 seeds from 7000. With
+fair_estimate it also runs further sets that no test checks. These are the
+single carriers moved up by a quarter, a half and three quarters of Fs/256, a
+100 MHz and a 20 MHz channel 10 dB apart whose channel edges touch, and the
+same pair with the outer channel edges at plus and minus 0.45 Fs.
+
+Method
+======
+
+Each candidate estimates EVM^2 of every enabled carrier in a window. The value
+is rounded to the resolution of CAR_EVM and compared with the measured EVM in
+dB. The error of a window is split into its common part, which is the mean
+over the carriers of the window, and its per-carrier part, which is the rest.
+The candidates are listed in the table below.
+
+=====  ========================================================================
+Label  Estimate
+=====  ========================================================================
+(a)    The present split, D times w_k^2 E_k over the sum of w_j^2 E_j
+(b)    D times the share of the energy of the window's pulse (phase 0) that lies
+       inside the occupied band of carrier k
+(c)    D times the share of the energy of d, the delay-matched input minus the
+       output, that lies inside the band, from FFTs of blocks of d
+(d)    The in-band error that the testbench computes itself, over the reported
+       power, which bounds what any estimator can reach
+=====  ========================================================================
+
+The variants of (c) differ in taper, FFT length and band rule. A rect block
+has no taper and no overlap, and Hann and sine blocks overlap by half unless
+stated otherwise. In a folded variant such as 256 of 512, a sine taper of 512
+samples is folded onto a 256-point FFT and a block starts every 256 samples,
+so every sample enters two blocks whose squared weights add up to one. A block
+belongs to the window that holds the middle of its taper. The chosen variant
+uses the folded form with 256 points per lane, which is 512 points in the
+large build, so a bin is 1.92 MHz wide in both builds. A bin belongs to a
+band when its centre lies in the band, or in proportion to its overlap with
+the band where the table says edges. The energy variant takes the band energy
+itself in place of a share of D. The chosen variant was also run in 18-bit
+integer arithmetic with an FFT input LSB of 2^-17, and with d scaled by 1/16
+before it is quantized, which stands for a window with 24 dB less injected
+energy. The tables give its 18-bit figures.
+
+Results
+=======
+
+The table below gives the largest error in dB over every checked carrier and
+window of the 8 seeds from the test seed, and in parentheses its common and
+per-carrier parts. The estimate columns cover every set of fair_estimate.
+
+===============================  ==================  ==================  ==================  ==================
+Candidate                        Large, fairness     Large, estimate     Small, fairness     Small, estimate
+===============================  ==================  ==================  ==================  ==================
+(a) present split                1.18 (0.30, 1.00)   0.41 (0.31, 0.36)   0.69 (0.21, 0.62)   0.29 (0.19, 0.26)
+(b) pulse, symbol grid           1.12 (0.24, 1.00)   0.36 (0.07, 0.36)   0.66 (0.17, 0.62)   0.26 (0.06, 0.26)
+(c) 256 rect                     0.25 (0.22, 0.12)   0.33 (0.33, 0.10)   0.18 (0.10, 0.18)   0.62 (0.62, 0.09)
+(c) 1024 rect                    0.23 (0.08, 0.25)   0.24 (0.24, 0.09)   0.29 (0.06, 0.24)   0.28 (0.28, 0.14)
+(c) 256 Hann, no overlap         0.46 (0.23, 0.38)   0.42 (0.19, 0.36)   0.37 (0.13, 0.34)   0.45 (0.32, 0.43)
+(c) 256 sine                     0.12 (0.06, 0.11)   0.08 (0.06, 0.05)   0.12 (0.05, 0.09)   0.21 (0.21, 0.06)
+(c) 256 sine, 1 block in 4       0.65 (0.20, 0.52)   0.49 (0.17, 0.44)   0.77 (0.23, 0.54)   0.57 (0.33, 0.54)
+(c) 128 of 256 folded, edges     0.24 (0.11, 0.14)   0.61 (0.61, 0.14)   0.28 (0.09, 0.20)   0.16 (0.15, 0.15)
+(c) 256 of 512 folded            0.23 (0.10, 0.21)   0.17 (0.10, 0.16)   0.30 (0.08, 0.22)   0.14 (0.14, 0.13)
+(c) 256 of 512 folded, edges     0.25 (0.09, 0.18)   0.14 (0.10, 0.12)   0.28 (0.09, 0.19)   0.12 (0.07, 0.13)
+(c) 256 per lane, energy         0.25 (0.16, 0.15)   0.96 (0.96, 0.15)   0.31 (0.18, 0.22)   1.22 (1.22, 0.13)
+(c) 256 per lane, 18 bits        0.21 (0.06, 0.15)   0.14 (0.14, 0.14)   0.30 (0.08, 0.22)   0.14 (0.14, 0.13)
+(d) testbench in-band error      0.01 (0.00, 0.01)   0.01 (0.01, 0.01)   0.01 (0.00, 0.01)   0.01 (0.01, 0.01)
+===============================  ==================  ==================  ==================  ==================
+
+The table below gives the largest error of the main candidates over both
+tests on the seeds from 7000, and on the further sets, where the figure is the
+larger of the two seed ranges.
+
+===============================  ============  ============  ============  ============
+Candidate                        Large, 7000   Small, 7000   Large, sets   Small, sets
+===============================  ============  ============  ============  ============
+(a) present split                1.15          0.70          1.59          1.13
+(b) pulse, symbol grid           1.10          0.66          1.73          1.25
+(c) 256 sine                     0.11          0.21          0.58          0.34
+(c) 1024 rect                    0.27          0.21          0.60          0.73
+(c) 256 of 512 folded            0.25          0.25          0.57          0.45
+(c) 256 of 512 folded, edges     0.23          0.24          0.34          0.36
+(c) 256 per lane, 18 bits        0.27          0.25          0.43          0.45
+===============================  ============  ============  ============  ============
+
+The present split misses the target in fairness, mostly in its per-carrier
+part. On average it charges the 80 MHz carrier at -6.5 dB with 0.240 of D in
+the large build while 0.204 lands in its band, and the strongest carrier with
+0.550 against 0.577, but the larger part of the error changes from window to
+window with the peaks of the window. The share of the pulse (b) removes most
+of the common part, which comes from the energy in the transition bands. It
+cannot follow where the noise of one window lands, so its per-carrier part
+stays at 1.00 dB, and a 256-point FFT of the pulse with weighted edge bins
+gives the same figures within 0.01 dB.
+
+A measurement of d meets the target when every sample enters with about the
+same weight and when leakage and bin width stay small against a 20 MHz band.
+A Hann taper without overlap and one block in four add sampling noise. A
+rectangular block leaks and misses for narrow carriers, at 256 points on the
+single 20 MHz carrier of the small build and at 1024 points on the 20 MHz
+carrier beside a stronger one in the further sets.
+Bins of 3.84 MHz lose part of a 20 MHz band that lies between bin centres, so
+in the large build 256 sine misses on the further sets and 256 of 512 folded
+reaches 0.57 dB, unless the edge bins are weighted. The band energy itself is
+right on average but misses by up to 1.22 dB in single windows, because the
+blocks at the window edges and the cross terms of the fold change the total
+from window to window. Its share of D keeps the total exact.
+
+The chosen variant keeps every checked carrier and window within 0.30 dB on
+both seed ranges. On the further sets it reaches 0.45 dB once, for the weak
+carrier of the touching pair on the seeds from 7000, and a run on the seeds
+from 8000 gave at most 0.34 dB there. Giving a block to the window of its
+first sample instead of its middle moves the largest figures by up to
+0.21 dB either way over these three seed ranges, which is sampling noise. In
+18-bit arithmetic the estimate lies at most 0.01 dB from double precision,
+and with d at -24 dB at most 0.07 dB, where an input LSB of 2^-16 gives up to
+0.22 dB. No FFT input saturated in any run.
+
+The cost of each candidate in the block is estimated in the table below, from
+a registered 18 x 18 multiply of 147 um2 and a registered 24-bit adder of
+41 um2, each synthesized alone with Yosys to the ASAP7 RVT cells at the slow
+corner, a 128 x 64 register file of 275 um2 as the macro area of the
+whole-block synthesis gives it (Kohima-CFR Synthesis, Timing and Layout,
+section Results), and 0.29 um2 per flop bit.
+
+=============================  ===========  ===========  ==================
+Candidate                      Multipliers  Memory       Area, large/small
+=============================  ===========  ===========  ==================
+(a) present split              built        built        built
+(b) FFT of each built pulse    4            24 kbit      3,200/3,000 um2
+(c) 256 per lane, folded       40/18        39/20 kbit   16,600/7,800 um2
+(c) 256 of 512 folded, edges   40/18        19/20 kbit   17,000/8,400 um2
+(c) 1024 rect                  40/18        37/37 kbit   16,600/9,400 um2
+(d) testbench in-band error    none         none         not buildable
+=============================  ===========  ===========  ==================
+
+The testbench error (d) needs the transmitted symbols, which the block never
+has. The chosen variant costs about 9% of the large block and 10% of the small
+block. Weighted edge bins need a small multiplier per carrier and lane for the
+edge weights, which outweighs the memory that the shorter FFT saves in the
+large build, and a rectangular block of twice the length costs as much or more
+and misses on narrow carriers.
+
 **************
 Planted faults
 **************

@@ -62,7 +62,7 @@ $(TB_SMALL_BIN): $(TB_DEPENDS)
 # -----------------------------------------------------------------------------
 
 .PHONY: tb_large tb_small test_large test_small test papr_study papr_seeds \
-        papr_seeds_large papr_seeds_small
+        papr_seeds_large papr_seeds_small evm_study evm_study_large evm_study_small
 
 tb_large: $(TB_LARGE_BIN)
 
@@ -103,6 +103,27 @@ papr_seeds_large papr_seeds_small: papr_seeds_%: $(TB_BUILD_DIR)/tb-%/kcf_tb
 	  echo "$$test ($*), seeds $(PAPR_SEEDS_FIRST) to $$(($(PAPR_SEEDS_FIRST) + 15))"; \
 	  grep -E '^  (mean .* drops|[0-9]+ of [0-9]+ runs without a drop)' \
 	    $(TB_BUILD_DIR)/tb-$*/papr_seeds/$$test.log; \
+	done
+
+# EVM estimators against the measured EVM on the sets of fairness and
+# fair_estimate, model alone
+EVM_STUDY_TESTS := fairness fair_estimate
+EVM_STUDY_SEEDS ?= 8
+EVM_STUDY_FIRST ?=
+
+evm_study: evm_study_large evm_study_small
+
+evm_study_large evm_study_small: evm_study_%: $(TB_BUILD_DIR)/tb-%/kcf_tb
+	@mkdir -p $(TB_BUILD_DIR)/tb-$*/evm_study
+	@printf '%s\n' $(EVM_STUDY_TESTS) | xargs -P $(TB_JOBS) -I{} sh -c \
+	  '$< +test={} +estimate=$(EVM_STUDY_SEEDS) +study=evm $(if $(EVM_STUDY_FIRST),+seed=$(EVM_STUDY_FIRST)) \
+	    > $(TB_BUILD_DIR)/tb-$*/evm_study/{}.log 2>&1 || \
+	    { echo "{} ($*) failed, log $(TB_BUILD_DIR)/tb-$*/evm_study/{}.log"; exit 1; }'
+	@for test in $(EVM_STUDY_TESTS); do \
+	  log=$(TB_BUILD_DIR)/tb-$*/evm_study/$$test.log; \
+	  grep -q '^  D against the sum' $$log || \
+	    { echo "$$test ($*) printed no study, log $$log"; exit 1; }; \
+	  echo "$$test ($*)"; sed -n '2,$$p' $$log; \
 	done
 
 # -----------------------------------------------------------------------------

@@ -7,6 +7,7 @@
 #include <cmath>
 #include <cstdio>
 
+#include "kcf_tb_study.h"
 #include "kcf_tb_tests.h"
 
 namespace kcf_tb {
@@ -283,6 +284,15 @@ EstimateFigures run_plan(TestContext& context, const EstimatePlan& plan,
   return figures;
 }
 
+std::vector<EvmStudyPlan> study_plans(const std::vector<EstimatePlan>& plans) {
+  std::vector<EvmStudyPlan> result;
+  for (const EstimatePlan& plan : plans) {
+    result.push_back(
+        EvmStudyPlan{plan.name, plan.setup, plan.windows, plan.swap_window, plan.swapped});
+  }
+  return result;
+}
+
 }  // namespace
 
 // =============================================================================
@@ -293,6 +303,11 @@ EstimateFigures run_plan(TestContext& context, const EstimatePlan& plan,
 // a swap
 void test_fair_estimate(TestContext& context) {
   Bench& bench = context.bench;
+  if (context.estimate_seeds > 0 && context.study == "evm") {
+    study_evm(context, study_plans({filling_plan(bench), single_plan(bench, 60),
+                                    single_plan(bench, 20), moved_plan(bench)}));
+    return;
+  }
   double largest = 0.0;
   for (const EstimatePlan& plan : {filling_plan(bench), single_plan(bench, 60),
                                    single_plan(bench, 20), moved_plan(bench)}) {
@@ -315,6 +330,10 @@ void test_fair_estimate(TestContext& context) {
 void estimate_fairness(TestContext& context) {
   Bench& bench = context.bench;
   const EstimatePlan plan = fairness_plan(bench);
+  if (context.study == "evm") {
+    study_evm(context, study_plans({plan}));
+    return;
+  }
   std::vector<EstimateRun> runs;
   std::vector<std::unique_ptr<Scenario>> scenarios;
   const EstimateFigures figures = run_plan(context, plan, &runs, &scenarios);

@@ -1,6 +1,6 @@
 // =============================================================================
 // kcf_tb_study.h
-// Causes of the PAPR residual on band-filling carriers
+// PAPR residual and EVM estimator studies
 // =============================================================================
 
 #ifndef KCF_TB_STUDY_H
@@ -12,6 +12,7 @@
 
 #include "kcf_model.h"
 #include "kcf_tb_signal.h"
+#include "kcf_tb_tests.h"
 
 namespace kcf_tb {
 
@@ -71,6 +72,21 @@ struct StudyInput {
 
 std::vector<StudyVariant> study_variants(const std::string& which);
 void study_papr(StudyInput& input);
+
+// =============================================================================
+// EVM estimators
+// =============================================================================
+
+// A carrier set as fairness and fair_estimate run it on the model alone
+struct EvmStudyPlan {
+  std::string name;
+  Setup setup;
+  int windows = 8;       // one OFDM symbol each
+  int swap_window = -1;  // window in which the swapped table is committed
+  Setup swapped;
+};
+
+void study_evm(TestContext& context, const std::vector<EvmStudyPlan>& plans);
 
 }  // namespace kcf_tb
 
