@@ -325,3 +325,147 @@ self-test (``make -C dv/model check``).
      - m_start and m_last have valid bits that reset clears.
      - ``model`` early_peak
 
+
+*****************************
+Band estimate of the EVM
+*****************************
+
+The replacement of the split of D by the share of the injected noise that
+lands in each carrier's band was reviewed in the same way before its RTL. The
+findings were settled on the reference model with the band estimate driving
+the controller, as described in the Kohima-CFR Verification Plan, section EVM
+estimate study. The block does not yet carry the band estimator, so the
+column "Covered by" names the model runs and model self-tests that settled a
+case, and marks as planned the tests that will cover it in the block. The cases are listed in the
+table below, the first eight as faults and the rest as cases worked without
+a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - With leaked noise, the loop gain of a carrier falls below the 2 that
+       the controller and the commit placement assume. A gain below about
+       1.3 would miss the spread target after 16 windows, and a budget
+       change at a swap would leave the ratios unbalanced.
+     - High
+     - None needed. The fitted gain is 1.64 to 1.97 for the fairness set,
+       1.78 to 1.86 for a touching pair 10 dB apart and 1.24 to 1.46 for the
+       band-edge pair. Every spread target is met with the controller, the
+       step and the placement unchanged (1.045 after 16 windows and 1.114
+       after a swap in the worst runs).
+     - Model runs with ``+study=band`` of fairness and fair_swap on the test
+       seed, the seeds from 7000 and the ten sweep seeds
+   * - B2
+     - The number of bin centres inside a 20 MHz band changes between 9 and
+       10 with the carrier offset, a bias that more windows do not remove,
+       and the study covered only two bin phases in the large build.
+     - High
+     - None needed. Over eighths of a bin the mean error moves by 0.20 dB
+       and no window exceeds 0.19 dB, so the centre rule is kept.
+     - Model runs with ``+study=band`` of fair_estimate, 20 and 60 MHz
+       carriers at eight bin phases
+   * - B3
+     - F and F_k are not copied when an update starts, and the next window's
+       sums are captured about 340 cycles after the last read of an update
+       that starts late.
+     - Low
+     - F and F_k are copied with D and L when the update starts.
+     - ``unit_fair`` with an update started just before the next window
+       start (planned)
+   * - B4
+     - A window with D above zero but no energy left in any bin after the
+       FFT rounding gives no estimate and no flag, and a nonzero width below
+       one bin gives an empty band without EMPTY_BAND.
+     - Low
+     - F = 0 signals QUIET_WINDOW and holds the weights, and EMPTY_BAND is
+       set for every enabled carrier whose band holds no bin centre.
+     - ``fair_corners`` and the unit test of the band unit (planned)
+   * - B5
+     - Tests that enable carriers without writing SLOT_WIDTH see no carrier
+       measured, so the weights freeze. A carrier with a band but no
+       SLOT_ENERGY is measured but not placed.
+     - Medium
+     - The testbench's common carrier setup writes SLOT_WIDTH of every slot.
+       Being measured needs a band, and the placement still needs
+       SLOT_ENERGY, as the specification states.
+     - Every test that enables carriers, and ``regs`` (planned)
+   * - B6
+     - F of the last window is known up to about N + 560 beats after the next
+       window start, beyond the flush of N beats.
+     - Low
+     - The drain bound is specified and the flush grows to N + 576 beats.
+     - ``fair_estimate`` and ``stats_windows`` (planned)
+   * - B7
+     - The rounding of the taper product and of the rotator sums was not
+       stated bit for bit.
+     - Low
+     - The specification gives every rounding and saturation.
+     - Model self-test band_fft, band_join and band_fold, and the unit test
+       of the band unit against the model (planned)
+   * - B8
+     - The sums were sized for 2^60, which forced a shift by 3 before the
+       logarithm and truncated small band energies.
+     - Low
+     - Each block's power sums to at most 2^35, so the sums are 52 bits and
+       go to the logarithm unshifted.
+     - Model self-test band_fft (Parseval bound), and the unit test of the
+       band unit with saturating d (planned)
+   * - B9
+     - A swap with pulses in flight. The blocks that straddle the window
+       start carry up to 255 beats of the other window, measured with the
+       bands of the window that they are given to.
+     - None
+     - The band edges of each window are latched at its start and are not
+       overwritten before the drain ends. The straddle is at most 1 block in
+       32, and the carrier moved at a swap stays within 0.21 dB.
+     - ``fair_estimate`` moved set and fairness on the model with
+       ``+study=band``, and ``swap_in_flight`` (planned)
+   * - B10
+     - A window edge under backpressure.
+     - None
+     - The fold and FFT move only on pushed beats and later stages carry
+       zeros between bins, so a stall delays F but never changes it, and
+       the decision waits for F.
+     - ``fair_backpressure`` with a stall inside the drain (planned)
+   * - B11
+     - A carrier reporting zero power.
+     - None
+     - The carrier is not measured and keeps its estimate and weight, and
+       its band energy still counts in F.
+     - ``fair_corners`` (planned)
+   * - B12
+     - Two carriers whose bands touch.
+     - None
+     - Bands are half open, so a bin centre on a shared edge belongs to the
+       upper band only.
+     - Touching pair on the model with ``+study=band``, at most 0.29 dB,
+       and model self-test band_edges
+   * - B13
+     - Adjacent carriers 10 dB apart, where the strong carrier's noise leaks
+       into the weak carrier's band.
+     - None
+     - The leaked noise is real in-band noise and is measured. The taper
+       smears by about 0.75 bin, well inside the transition bands.
+     - Touching and band-edge pairs on the model with ``+study=band``, at
+       most 0.39 dB, spread at most 1.029
+   * - B14
+     - A carrier at the band edge.
+     - None
+     - Bins are signed in [-N/2, N/2) and do not wrap. A legal band edge at
+       0.45 Fs lies below the top bin centre.
+     - Band-edge pair on the model with ``+study=band``, and model
+       self-test band_edges
+   * - B15
+     - A reset in the middle of a window or of a block.
+     - None
+     - Reset clears the block counter, the band edges, the window tags and
+       the sums, and the fold and FFT memories read as zero until rewritten.
+       The window in progress is lost, as its D is.
+     - ``reset_mid`` with the drain in flight (planned)

@@ -598,6 +598,60 @@ edge weights, which outweighs the memory that the shorter FFT saves in the
 large build, and a rectangular block of twice the length costs as much or more
 and misses on narrow carriers.
 
+Band estimate in the loop
+=========================
+
+The chosen estimate was then put in place of the split inside the model, so
+that it drives the controller, with the controller, its step of 1/8 and the
+commit placement unchanged. The testbench option ``+study=band`` installs it
+in the model of the model-alone runs of fairness, fair_swap and
+fair_estimate (``kcf_tb +test=fairness +estimate=8 +study=band``). In that
+mode fair_estimate also runs single 20 MHz and 60 MHz carriers moved up in
+eighths of a bin (240 kHz) and the touching and band-edge pairs for 24
+windows. Each run also fits the loop gain per carrier, the change of
+lg EVM^2 over the change of lg w between consecutive windows of one table,
+both taken against their mean over the carriers. The split gives exactly 2.
+
+The seeds 5000 to 5007 were kept for the choice between an unchanged
+controller, a scaled commit placement, a step per build and the split kept in
+the controller. The unchanged controller, tried first, met both spread targets
+there, so the other options were not run. The figures below are on seeds that
+took no part in the choice. The table below gives, for fairness, the spread
+of windows 16 to 19 and of the windows after the swap, and for fair_swap the
+largest spread of any window after the swap, over the test seed and over the
+ten seeds of ``make sweep``. Other pairs of figures are for the test seeds and
+for the seeds from 7000, with 4 seeds each for fair_estimate and the further
+sets.
+
+========================  ===============  ===============  ===============  ===============
+Run                       Large, spread    Large, error     Small, spread    Small, error
+========================  ===============  ===============  ===============  ===============
+fairness, test seed       1.008 / 1.018    0.11 dB          1.011 / 1.016    0.15 dB
+fairness, 8 from 7000     1.045 / 1.031    0.24 dB          1.026 / 1.024    0.25 dB
+fair_swap, test seed      1.081            not checked      1.059            not checked
+fair_swap, sweep seeds    1.114            not checked      1.079            not checked
+fair_estimate             not checked      0.13 / 0.16 dB   not checked      0.13 / 0.21 dB
+eighths of a bin          not checked      0.15 / 0.16 dB   not checked      0.17 / 0.19 dB
+touching pair             1.012 / 1.012    0.25 / 0.29 dB   1.010 / 1.017    0.26 / 0.27 dB
+band-edge pair            1.022 / 1.029    0.36 / 0.39 dB   1.023 / 1.022    0.37 / 0.32 dB
+========================  ===============  ===============  ===============  ===============
+
+On the tuning seeds fair_swap reached 1.116 (large) and 1.071 (small) with the
+band estimate, and 1.176 and 1.105 with the present split.
+
+The fitted loop gain lies between 1.64 and 1.97 for the fairness set in every
+run, between 1.78 and 1.86 for the touching pair, and between 1.24 and 1.46 for
+the band-edge pair, where the weak carrier takes a larger part of the strong
+carrier's noise. The pair still settles within 1.03 by window 16, because the
+commit placement starts it near balance. The band-filling and moved sets give
+no usable fit, because their weights hardly move.
+
+The bin count of a 20 MHz band (1224 units, 9.56 bins) changes between 9 and
+10 as the carrier moves across a bin. Over the eighths of a bin the mean error
+of the single 20 MHz carrier moves between -0.14 and +0.06 dB, and no window
+exceeds 0.19 dB, so the centre rule is kept and the edge bins are not
+weighted.
+
 **************
 Planted faults
 **************

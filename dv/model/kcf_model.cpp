@@ -211,6 +211,7 @@ void ModelState::clear(uint64_t cycle) {
   samples_pushed = 0;
   held_input.clear();
   measured_beats = 0;
+  difference_log.clear();
   energy_window = 0;
   out_lanes.clear();
   out_ideal.clear();
@@ -1395,5 +1396,7 @@ std::vector<uint32_t> Model::weights() const { return state_->weight; }
 std::vector<int16_t> Model::log_weights() const { return state_->log_weight; }
 
 void Model::set_timing_margin(uint64_t cycles) { state_->margin = cycles; }
+
+void Model::set_estimate_hook(EstimateHook hook) { state_->estimate_hook = std::move(hook); }
 
 }  // namespace kcf

@@ -10,6 +10,7 @@
 #include <complex>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -185,6 +186,21 @@ struct TimingHazard {
   std::string what;
 };
 
+// Inputs of a window estimate, for a study that replaces the estimate
+struct EstimateQuery {
+  int64_t first_beat;                // first output beat of the window
+  int64_t end_beat;                  // first output beat of the next window
+  uint64_t injected;                 // D, LSB 2^-30
+  uint64_t length;                   // L in beats
+  std::vector<uint32_t> power;       // report used
+  std::vector<CarrierEntry> table;   // table of the window's bank
+  std::vector<uint32_t> weight;      // Q1.17 weights of the window's bank
+  const std::vector<std::array<std::complex<double>, 2>>* difference;  // x - y per beat, LSB 2^-15
+};
+
+// EVM^2 per carrier, or empty to keep the model's own estimate
+using EstimateHook = std::function<std::vector<double>(const EstimateQuery&)>;
+
 // =============================================================================
 // Fixed-point model
 // =============================================================================
@@ -242,6 +258,11 @@ class Model {
   // Hazards closer than this many cycles to a deciding event are logged
   void set_timing_margin(uint64_t cycles);
 
+  // For studies only. Every window update takes its estimate from the hook,
+  // which then drives the controller, and the model keeps x - y of every
+  // output beat for it.
+  void set_estimate_hook(EstimateHook hook);
+
  private:
   std::unique_ptr<ModelState> state_;
 };
@@ -290,3 +311,6 @@ class Model {
 // 11 The first cycle of a pass that waits for its bank follows the bank holds
 //    of the specification exactly, and a window start in the cycle in which
 //    a pulse becomes ready takes it without a hazard.
+// 12 set_estimate_hook() and EstimateQuery added for studies that replace the
+//    window estimate. The band-energy recipes (fold, FFT, join, band edges and
+//    sums) are in the numerics and are not yet used by the model.

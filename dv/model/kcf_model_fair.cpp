@@ -4,6 +4,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <cmath>
 
 #include "kcf_model_internal.h"
 
@@ -62,6 +63,19 @@ Estimate estimate_injected(const EstimateInput& input, uint64_t injected, uint64
     result.evm[k] = static_cast<int16_t>(std::clamp<int64_t>((v + 128) >> 8, -32768, 32767));
   }
   return result;
+}
+
+// Study estimate in place of the split, in the same formats
+void replace_estimate(Estimate& result, const EstimateInput& input,
+                      const std::vector<double>& evm2) {
+  for (size_t k = 0; k < result.measured.size() && k < evm2.size(); ++k) {
+    result.measured[k] = input.enable[k] && input.power[k] != 0 && evm2[k] > 0.0;
+    if (!result.measured[k]) continue;
+    const int64_t v = std::llround(65536.0 * std::log2(evm2[k]));
+    result.v[k] = v;
+    result.rho[k] = v - 2 * log2_fixed(input.budget[k]) + (int64_t{32} << 16);
+    result.evm[k] = static_cast<int16_t>(std::clamp<int64_t>((v + 128) >> 8, -32768, 32767));
+  }
 }
 
 int count_true(const std::vector<bool>& flags) {
@@ -135,11 +149,14 @@ void ModelState::measure_output() {
     const OutputBeat& beat = outputs[outputs.size() - back];
     const std::array<Sample, 2>& input = held_input.front();
     uint64_t energy = 0;
+    std::array<std::complex<double>, 2> difference{};
     for (int lane = 0; lane < config.lanes; ++lane) {
       const int64_t d_i = int64_t{input[lane].i} - beat.samples[lane].i;
       const int64_t d_q = int64_t{input[lane].q} - beat.samples[lane].q;
       energy += static_cast<uint64_t>(d_i * d_i + d_q * d_q);
+      difference[lane] = std::complex<double>(static_cast<double>(d_i), static_cast<double>(d_q));
     }
+    if (estimate_hook) difference_log.push_back(difference);
     Window& window = windows[window_at(energy_window, measured_beats)];
     window.record.injected += energy;
     held_input.pop_front();
@@ -277,6 +294,7 @@ void ModelState::start_update(Update& update, uint64_t cycle) {
   }
   update.input = input;
   update.result = estimate_injected(input, log.injected, log.split);
+  if (estimate_hook) hook_estimate(update, *record, log);
 
   // Controller over the carriers in use
   const std::vector<CarrierEntry>& in_force = windows.back().context.table;
@@ -343,6 +361,22 @@ void ModelState::start_update(Update& update, uint64_t cycle) {
             }, weight_tag(number), shown(latency.update + kHolds));
   set_build(in_force, update.weight, false, cycle, cycle + latency.update,
             shown(latency.update));
+}
+
+void ModelState::hook_estimate(Update& update, const BuildResult& record,
+                               const UpdateRecord& log) {
+  const Window& window = windows[update.window];
+  EstimateQuery query;
+  query.first_beat = std::max<int64_t>(window.record.first_beat, 0);
+  query.end_beat = window.end_beat;
+  query.injected = log.injected;
+  query.length = log.length;
+  query.power = update.input.power;
+  query.table = record.table;
+  query.weight = record.weight;
+  query.difference = &difference_log;
+  const std::vector<double> evm2 = estimate_hook(query);
+  if (!evm2.empty()) replace_estimate(update.result, update.input, evm2);
 }
 
 void ModelState::show_estimates(Update& update) {

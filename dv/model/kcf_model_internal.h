@@ -336,6 +336,10 @@ class ModelState {
   int64_t measured_beats = 0;
   size_t energy_window = 0;
 
+  // Study hook and the difference it reads
+  EstimateHook estimate_hook;
+  std::vector<std::array<std::complex<double>, 2>> difference_log;
+
   // Time helpers
   uint64_t step_low(int64_t step) const;
   uint64_t step_high(int64_t step) const;
@@ -372,6 +376,7 @@ class ModelState {
   void decide_window(size_t index, uint64_t decide);
   uint64_t update_candidate(const Update& update) const;
   void start_update(Update& update, uint64_t cycle);
+  void hook_estimate(Update& update, const BuildResult& record, const UpdateRecord& log);
   void show_estimates(Update& update);
   void show_weights(Update& update);
   void abandon_update(Update& update, uint64_t cycle);

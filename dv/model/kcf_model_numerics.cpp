@@ -516,4 +516,167 @@ std::vector<uint32_t> normalize_placed(std::vector<int16_t>& log_weight,
   return normalize(log_weight, in_use);
 }
 
+// =============================================================================
+// Band energy
+// =============================================================================
+
+namespace {
+
+constexpr double kBandPi = 3.14159265358979323846;
+
+int32_t saturate18(int64_t value) {
+  return static_cast<int32_t>(std::clamp<int64_t>(value, -131072, 131071));
+}
+
+int64_t taper_product(int32_t difference, uint32_t weight) {
+  return (static_cast<int64_t>(difference) * weight + (int64_t{1} << 14)) >> 15;
+}
+
+// One butterfly pair over sections of the given length, then its twiddles
+std::vector<BandValue> butterfly_pair(const std::vector<BandValue>& x, int length, bool rotate) {
+  const int quarter = length / 4;
+  std::vector<BandValue> result(length);
+  for (int n = 0; n < quarter; ++n) {
+    const BandValue a = x[n], b = x[n + quarter], c = x[n + 2 * quarter], e = x[n + 3 * quarter];
+    const int64_t sum_ac_re = int64_t{a.re} + c.re, sum_ac_im = int64_t{a.im} + c.im;
+    const int64_t dif_ac_re = int64_t{a.re} - c.re, dif_ac_im = int64_t{a.im} - c.im;
+    const int64_t sum_be_re = int64_t{b.re} + e.re, sum_be_im = int64_t{b.im} + e.im;
+    const int64_t dif_be_re = int64_t{b.re} - e.re, dif_be_im = int64_t{b.im} - e.im;
+    const int64_t y_re[4] = {sum_ac_re + sum_be_re, dif_ac_re + dif_be_im, sum_ac_re - sum_be_re,
+                             dif_ac_re - dif_be_im};
+    const int64_t y_im[4] = {sum_ac_im + sum_be_im, dif_ac_im - dif_be_re, sum_ac_im - sum_be_im,
+                             dif_ac_im + dif_be_re};
+    for (int r = 0; r < 4; ++r) {
+      BandValue y{saturate18((y_re[r] + 2) >> 2), saturate18((y_im[r] + 2) >> 2)};
+      if (rotate && r * n != 0) y = band_rotate(y, r * n, length);
+      result[r * quarter + n] = y;
+    }
+  }
+  return result;
+}
+
+}  // namespace
+
+const std::vector<uint32_t>& band_taper(int lanes) {
+  static std::vector<uint32_t> tables[3];
+  std::vector<uint32_t>& table = tables[lanes];
+  if (table.empty()) {
+    const int size = 256 * lanes;
+    for (int i = 0; i < size; ++i) {
+      const double value = std::sin(kBandPi * (i + 0.5) / (512.0 * lanes));
+      table.push_back(static_cast<uint32_t>(
+          std::min<int64_t>(std::llround(131072.0 * value), 131071)));
+    }
+  }
+  return table;
+}
+
+BandFold::BandFold(int lanes, int lane) : lanes_(lanes), lane_(lane) { clear(); }
+
+void BandFold::clear() {
+  position_ = 0;
+  held_.assign(256, BandValue{0, 0});
+  block_.assign(256, BandValue{0, 0});
+}
+
+bool BandFold::push(int32_t d_i, int32_t d_q, std::vector<BandValue>& block) {
+  const std::vector<uint32_t>& taper = band_taper(lanes_);
+  const int p = static_cast<int>(position_ % 256);
+  const uint32_t first = taper[lanes_ * p + lane_];
+  const uint32_t second = taper[256 * lanes_ - 1 - lanes_ * p - lane_];
+  block_[p] = BandValue{saturate18(held_[p].re + taper_product(d_i, second)),
+                        saturate18(held_[p].im + taper_product(d_q, second))};
+  held_[p] = BandValue{static_cast<int32_t>(taper_product(d_i, first)),
+                       static_cast<int32_t>(taper_product(d_q, first))};
+  ++position_;
+  if (p != 255) return false;
+  block = block_;
+  return true;
+}
+
+BandValue band_rotate(BandValue value, int exponent, int length) {
+  const double angle = 2.0 * kBandPi * exponent / length;
+  const int64_t c = std::llround(65536.0 * std::cos(angle));
+  const int64_t s = std::llround(-65536.0 * std::sin(angle));
+  const int64_t re = value.re * c - value.im * s;
+  const int64_t im = value.re * s + value.im * c;
+  return BandValue{saturate18((re + (int64_t{1} << 15)) >> 16),
+                   saturate18((im + (int64_t{1} << 15)) >> 16)};
+}
+
+// Section r of length M / 4 sits at r M / 4 after a pair, and output r + 4 m
+// of a section is output m of its section r
+std::vector<BandValue> band_fft(const std::vector<BandValue>& block) {
+  std::vector<BandValue> data = block;
+  for (int length = 256; length >= 4; length /= 4) {
+    std::vector<BandValue> next(256);
+    for (int start = 0; start < 256; start += length) {
+      const std::vector<BandValue> section(data.begin() + start, data.begin() + start + length);
+      const std::vector<BandValue> done = butterfly_pair(section, length, length > 4);
+      std::copy(done.begin(), done.end(), next.begin() + start);
+    }
+    data = next;
+  }
+
+  // Undo the section order: digit reversal in base 4
+  std::vector<BandValue> result(256);
+  for (int index = 0; index < 256; ++index) {
+    int reversed = 0;
+    for (int digit = 0, rest = index; digit < 4; ++digit, rest /= 4) {
+      reversed = reversed * 4 + rest % 4;
+    }
+    result[reversed] = data[index];
+  }
+  return result;
+}
+
+std::vector<BandValue> band_join(const std::vector<BandValue>& first,
+                                 const std::vector<BandValue>& second) {
+  std::vector<BandValue> result(512);
+  for (int k = 0; k < 256; ++k) {
+    const BandValue turned = k == 0 ? second[k] : band_rotate(second[k], k, 512);
+    result[k] = BandValue{static_cast<int32_t>((int64_t{first[k].re} + turned.re + 1) >> 1),
+                          static_cast<int32_t>((int64_t{first[k].im} + turned.im + 1) >> 1)};
+    result[k + 256] =
+        BandValue{static_cast<int32_t>((int64_t{first[k].re} - turned.re + 1) >> 1),
+                  static_cast<int32_t>((int64_t{first[k].im} - turned.im + 1) >> 1)};
+  }
+  return result;
+}
+
+BandEdges band_edges(bool enable, int32_t offset, uint16_t width) {
+  const int32_t low = (offset >> 16) - (width >> 1);
+  return BandEdges{enable, low, low + width};
+}
+
+bool bin_in_band(int bin, const BandEdges& band, int lanes) {
+  const int points = 256 * lanes;
+  const int signed_bin = bin < points / 2 ? bin : bin - points;
+  const int32_t centre = signed_bin * (65536 / points);
+  return band.enable && band.low <= centre && centre < band.high;
+}
+
+// The lowest bin centre at or above low, compared with high and the top bin
+bool band_empty(const BandEdges& band, int lanes) {
+  if (!band.enable) return true;
+  const int points = 256 * lanes;
+  const int32_t spacing = 65536 / points;
+  const int32_t first = -((-band.low) >> (lanes == 2 ? 7 : 8));
+  const int32_t lowest = std::max(first, -points / 2);
+  return lowest > points / 2 - 1 || lowest * spacing >= band.high;
+}
+
+void add_block_power(const std::vector<BandValue>& spectrum, const std::vector<BandEdges>& bands,
+                     int lanes, BandSums& sums) {
+  sums.band.resize(bands.size(), 0);
+  for (int k = 0; k < static_cast<int>(spectrum.size()); ++k) {
+    const uint64_t power = static_cast<uint64_t>(int64_t{spectrum[k].re} * spectrum[k].re +
+                                                 int64_t{spectrum[k].im} * spectrum[k].im);
+    sums.total += power;
+    for (size_t j = 0; j < bands.size(); ++j) {
+      if (bin_in_band(k, bands[j], lanes)) sums.band[j] += power;
+    }
+  }
+}
+
 }  // namespace kcf

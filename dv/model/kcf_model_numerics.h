@@ -174,6 +174,67 @@ std::vector<uint32_t> normalize_placed(std::vector<int16_t>& log_weight,
                                        const std::vector<bool>& in_use,
                                        const std::vector<bool>& placed);
 
+
+// =============================================================================
+// Band energy
+// =============================================================================
+
+// One complex value of the band spectrum path, 18-bit components
+struct BandValue {
+  int32_t re;
+  int32_t im;
+};
+
+// Sine taper of the fold, 256 L entries, unsigned Q0.17
+const std::vector<uint32_t>& band_taper(int lanes);
+
+// Fold of one lane. Pushing the difference of beat 256 h + 255 completes
+// block h, which belongs to the window of beat 256 h.
+class BandFold {
+ public:
+  BandFold(int lanes, int lane);
+  void clear();
+  // Difference per component, LSB 2^-15; true when a block is complete
+  bool push(int32_t d_i, int32_t d_q, std::vector<BandValue>& block);
+
+ private:
+  int lanes_;
+  int lane_;
+  int64_t position_ = 0;
+  std::vector<BandValue> held_;  // a of the previous 256 beats
+  std::vector<BandValue> block_;
+};
+
+// Twiddle W_length^exponent with the rounding and saturation of the rotator
+BandValue band_rotate(BandValue value, int exponent, int length);
+
+// 256-point radix-2^2 FFT of a block, natural order, scaled by 1/256
+std::vector<BandValue> band_fft(const std::vector<BandValue>& block);
+
+// Two lanes joined into 512 points
+std::vector<BandValue> band_join(const std::vector<BandValue>& first,
+                                 const std::vector<BandValue>& second);
+
+// Band of one carrier in units of Fs / 2^16, [low, high)
+struct BandEdges {
+  bool enable;
+  int32_t low;
+  int32_t high;
+};
+
+BandEdges band_edges(bool enable, int32_t offset, uint16_t width);
+bool bin_in_band(int bin, const BandEdges& band, int lanes);
+bool band_empty(const BandEdges& band, int lanes);
+
+// F and F_k of one window, LSB 2^-34 of the block power
+struct BandSums {
+  uint64_t total = 0;
+  std::vector<uint64_t> band;
+};
+
+void add_block_power(const std::vector<BandValue>& spectrum, const std::vector<BandEdges>& bands,
+                     int lanes, BandSums& sums);
+
 }  // namespace kcf
 
 #endif

@@ -1354,6 +1354,167 @@ void test_residual_without_bank(const kcf::Config& config) {
 }
 
 // =============================================================================
+// Band energy
+// =============================================================================
+
+using Spectrum = std::vector<std::complex<double>>;
+
+Spectrum reference_dft(const std::vector<kcf::BandValue>& x) {
+  const int size = static_cast<int>(x.size());
+  Spectrum result(size);
+  for (int k = 0; k < size; ++k) {
+    std::complex<double> sum = 0.0;
+    for (int n = 0; n < size; ++n) {
+      sum += std::complex<double>(x[n].re, x[n].im) *
+             std::polar(1.0, -2.0 * M_PI * static_cast<double>(k) * n / size);
+    }
+    result[k] = sum / static_cast<double>(size);
+  }
+  return result;
+}
+
+double largest_distance(const std::vector<kcf::BandValue>& got, const Spectrum& want) {
+  double worst = 0.0;
+  for (size_t k = 0; k < got.size(); ++k) {
+    worst = std::max(worst, std::abs(std::complex<double>(got[k].re, got[k].im) - want[k]));
+  }
+  return worst;
+}
+
+void test_band_fft() {
+  std::vector<kcf::BandValue> impulse(256, kcf::BandValue{0, 0});
+  impulse[0] = kcf::BandValue{65536, -32768};
+  for (const kcf::BandValue& bin : kcf::band_fft(impulse)) {
+    check(bin.re == 256 && bin.im == -128, "impulse gives 256 - 128j in every bin");
+  }
+
+  // A tone on bin 37 at half scale lands on that bin alone
+  std::vector<kcf::BandValue> tone(256);
+  for (int n = 0; n < 256; ++n) {
+    const std::complex<double> value = std::polar(65536.0, 2.0 * M_PI * 37.0 * n / 256.0);
+    tone[n] = kcf::BandValue{static_cast<int32_t>(std::lround(value.real())),
+                             static_cast<int32_t>(std::lround(value.imag()))};
+  }
+  const std::vector<kcf::BandValue> tone_bins = kcf::band_fft(tone);
+  check(std::abs(tone_bins[37].re - 65536) <= 4 && std::abs(tone_bins[37].im) <= 4,
+        "tone reaches bin 37 at full amplitude");
+  check(largest_distance(tone_bins, reference_dft(tone)) < 4.0, "tone within 4 LSB of the DFT");
+
+  // Random full-scale blocks stay within the rounding bound and Parseval
+  std::mt19937_64 random(kSeed);
+  std::uniform_int_distribution<int32_t> value(-131072, 131071);
+  double worst = 0.0;
+  for (int trial = 0; trial < 20; ++trial) {
+    std::vector<kcf::BandValue> block(256);
+    for (kcf::BandValue& sample : block) sample = kcf::BandValue{value(random), value(random)};
+    const std::vector<kcf::BandValue> bins = kcf::band_fft(block);
+    worst = std::max(worst, largest_distance(bins, reference_dft(block)));
+    double power = 0.0;
+    for (const kcf::BandValue& bin : bins) power += double(bin.re) * bin.re + double(bin.im) * bin.im;
+    check(power < std::ldexp(1.0, 35) * 1.001, "block power within 2^35");
+  }
+  check(worst < 4.0, "random blocks within 4 LSB of the DFT, got " + std::to_string(worst));
+}
+
+void test_band_join() {
+  std::mt19937_64 random(kSeed + 1);
+  std::uniform_int_distribution<int32_t> value(-65536, 65535);
+  std::vector<kcf::BandValue> samples(512);
+  for (kcf::BandValue& sample : samples) sample = kcf::BandValue{value(random), value(random)};
+  std::vector<kcf::BandValue> lane[2];
+  for (int n = 0; n < 512; ++n) lane[n % 2].push_back(samples[n]);
+  const std::vector<kcf::BandValue> joined =
+      kcf::band_join(kcf::band_fft(lane[0]), kcf::band_fft(lane[1]));
+  const double worst = largest_distance(joined, reference_dft(samples));
+  check(worst < 4.0, "joined lanes within 4 LSB of a 512-point DFT, got " + std::to_string(worst));
+}
+
+void test_band_fold() {
+  for (int lanes : {1, 2}) {
+    const std::vector<uint32_t>& taper = kcf::band_taper(lanes);
+    check(taper.size() == static_cast<size_t>(256 * lanes), "taper length 256 L");
+    for (int i = 0; i < 256 * lanes; ++i) {
+      const double first = taper[i];
+      const double second = taper[256 * lanes - 1 - i];
+      const double sum = (first * first + second * second) / std::ldexp(1.0, 34);
+      if (std::fabs(sum - 1.0) > 2e-5) check(false, "taper halves add to unit energy");
+    }
+
+    // Constant input: the first block holds only the second half of the
+    // taper, and every later block both halves
+    kcf::BandFold fold(lanes, lanes - 1);
+    std::vector<kcf::BandValue> block;
+    int blocks = 0;
+    for (int beat = 0; beat < 1024; ++beat) {
+      if (!fold.push(16384, -16384, block)) continue;
+      const int p = 100;
+      const int index_a = lanes * p + lanes - 1;
+      const int index_b = 256 * lanes - 1 - lanes * p - (lanes - 1);
+      auto part = [](int64_t d, uint32_t weight) { return (d * weight + 16384) >> 15; };
+      const int64_t want_re =
+          part(16384, taper[index_b]) + (blocks == 0 ? 0 : part(16384, taper[index_a]));
+      const int64_t want_im =
+          part(-16384, taper[index_b]) + (blocks == 0 ? 0 : part(-16384, taper[index_a]));
+      check(block[p].re == want_re && block[p].im == want_im, "fold of a constant input");
+      ++blocks;
+    }
+    check(blocks == 4, "a block every 256 beats");
+
+    // Full-scale input saturates the fold sum
+    kcf::BandFold full(lanes, 0);
+    for (int beat = 0; beat < 512; ++beat) full.push(65535, -65536, block);
+    bool limited = false;
+    for (const kcf::BandValue& sample : block) limited = limited || sample.re == 131071;
+    check(limited, "full-scale difference saturates the fold sum");
+  }
+}
+
+void test_band_edges() {
+  // 20 MHz band of 1224 units: 9 bin centres at offset 0, 10 at +32 units
+  auto count = [](const kcf::BandEdges& band, int lanes) {
+    int bins = 0;
+    for (int k = 0; k < 256 * lanes; ++k) bins += kcf::bin_in_band(k, band, lanes) ? 1 : 0;
+    return bins;
+  };
+  const kcf::BandEdges centred = kcf::band_edges(true, 0, 1224);
+  check(centred.low == -612 && centred.high == 612, "edges -612 and 612");
+  check(count(centred, 2) == 9, "9 bins at offset 0");
+  check(count(kcf::band_edges(true, 32 << 16, 1224), 2) == 10, "10 bins at 32 units");
+
+  // Touching bands share no bin, and the shared centre goes to the upper band
+  const kcf::BandEdges lower{true, -1280, 0};
+  const kcf::BandEdges upper{true, 0, 1280};
+  check(kcf::bin_in_band(0, upper, 2) && !kcf::bin_in_band(0, lower, 2),
+        "bin centre on a shared edge belongs to the upper band");
+  check(count(lower, 2) == 10 && count(upper, 2) == 10, "touching bands of 10 bins each");
+
+  // Empty bands: disabled, zero width, narrower than a bin, past the top
+  check(kcf::band_empty(kcf::band_edges(false, 0, 1224), 2), "disabled band is empty");
+  check(kcf::band_empty(kcf::band_edges(true, 0, 0), 2), "zero width is empty");
+  check(kcf::band_empty(kcf::BandEdges{true, 1, 127}, 2), "band between two centres is empty");
+  check(!kcf::band_empty(kcf::BandEdges{true, 0, 1}, 2), "band holding one centre");
+  check(kcf::band_empty(kcf::BandEdges{true, 32641, 40000}, 2), "band above the top centre");
+  check(!kcf::band_empty(kcf::BandEdges{true, 32512, 40000}, 1), "top centre of the small build");
+  for (int lanes : {1, 2}) {
+    for (int32_t low = -33000; low < 33000; low += 37) {
+      for (int32_t width : {0, 1, 100, 200, 300, 1224}) {
+        const kcf::BandEdges band{true, low, low + width};
+        if (kcf::band_empty(band, lanes) != (count(band, lanes) == 0)) {
+          check(false, "band_empty agrees with the bin count");
+        }
+      }
+    }
+  }
+
+  // Sums of one block over two bands
+  std::vector<kcf::BandValue> spectrum(512, kcf::BandValue{3, 4});
+  kcf::BandSums sums;
+  kcf::add_block_power(spectrum, {centred, kcf::band_edges(false, 0, 1224)}, 2, sums);
+  check(sums.total == 512 * 25 && sums.band[0] == 9 * 25 && sums.band[1] == 0,
+        "block sums over all bins and the bins of each band");
+}
+
+// =============================================================================
 // Weight loop arithmetic, worked by hand
 // =============================================================================
 
@@ -2185,6 +2346,10 @@ int main() {
   run_case("estimate_hand", test_estimate_hand);
   run_case("control_hand", test_control_hand);
   run_case("placement_hand", test_placement_hand);
+  run_case("band_fft", test_band_fft);
+  run_case("band_join", test_band_join);
+  run_case("band_fold", test_band_fold);
+  run_case("band_edges", test_band_edges);
   for (const kcf::Config& config : builds) {
     const std::string suffix = std::string("_") + build_name(config);
     run_case("registers" + suffix, [&] { test_registers(config); });

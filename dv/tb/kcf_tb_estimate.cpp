@@ -6,6 +6,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <deque>
+#include <string>
 
 #include "kcf_tb_study.h"
 #include "kcf_tb_tests.h"
@@ -155,9 +157,10 @@ EstimateRun run_block(Scenario& scenario, const EstimatePlan& plan) {
 }
 
 // The reference model alone, with the same programming and reports
-EstimateRun run_model(Scenario& scenario, const EstimatePlan& plan) {
+EstimateRun run_model(Scenario& scenario, const EstimatePlan& plan, LoopGain* band) {
   Bench& bench = scenario.bench();
   Replay replay(scenario, true);
+  if (band != nullptr) use_band_estimate(scenario, replay, band);
   const uint64_t symbol_beats = scenario.source().symbol_length() / bench.config().lanes;
   std::vector<uint64_t> markers;
   for (int w = 0; w <= plan.windows; ++w) markers.push_back(w * symbol_beats);
@@ -263,11 +266,13 @@ EstimateFigures run_plan(TestContext& context, const EstimatePlan& plan,
   Bench& bench = context.bench;
   EstimateFigures figures;
   const int seeds = std::max(1, context.estimate_seeds);
+  LoopGain gain;
+  LoopGain* band = context.study == "band" ? &gain : nullptr;
   for (int s = 0; s < seeds; ++s) {
     TestContext seeded{bench, context.prototype_file, context.seed + s};
     auto scenario = std::make_unique<Scenario>(seeded, plan.setup);
     schedule_moves(*scenario, plan);
-    EstimateRun run = context.estimate_seeds > 0 ? run_model(*scenario, plan)
+    EstimateRun run = context.estimate_seeds > 0 ? run_model(*scenario, plan, band)
                                                  : run_block(*scenario, plan);
     compare(plan, scenario->source(), run, kFirstChecked, plan.windows - 1, figures);
     if (!centers_exact(run)) bench.fail(std::string(plan.name) + ": pulse center not 1.0");
@@ -280,6 +285,7 @@ EstimateFigures run_plan(TestContext& context, const EstimatePlan& plan,
                 plan.name, context.estimate_seeds > 0 ? " (model alone)" : "",
                 describe(figures).c_str());
   bench.note(text);
+  if (band != nullptr) print_loop_gain(bench, gain);
   if (figures.missing > 0) bench.fail(std::string(plan.name) + ": a window has no estimate");
   return figures;
 }
@@ -291,6 +297,56 @@ std::vector<EvmStudyPlan> study_plans(const std::vector<EstimatePlan>& plans) {
         EvmStudyPlan{plan.name, plan.setup, plan.windows, plan.swap_window, plan.swapped});
   }
   return result;
+}
+
+// Sets outside the tests for the band estimate in the loop: single carriers
+// at every eighth of a bin of the 1.92 MHz spectrum, and a 100 and a 20 MHz
+// channel 10 dB apart, touching and at the band edges, run to a settled spread
+void band_sets(TestContext& context) {
+  Bench& bench = context.bench;
+  const bool large = bench.config().lanes == 2;
+  static std::deque<std::string> names;
+  std::vector<EstimatePlan> plans;
+  double worst_single = 0.0;
+  for (int width : {20, 60}) {
+    for (int eighth = 0; eighth < 8; ++eighth) {
+      EstimatePlan plan = single_plan(bench, width);
+      plan.setup.carriers[0].offset_hz += eighth * 240e3;
+      names.push_back(std::to_string(width) + " MHz carrier, " + std::to_string(eighth) +
+                      "/8 bin higher");
+      plan.name = names.back().c_str();
+      worst_single = std::max(worst_single, run_plan(context, plan).largest);
+    }
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "single carriers over eighths of a bin: largest error %.2f dB",
+                worst_single);
+  bench.note(text);
+
+  EstimatePlan touching;
+  touching.name = "100 and 20 MHz channels touching, 10 dB apart";
+  touching.setup.carriers = {carrier_at(100, 0.0), carrier_at(20, 60e6)};
+  touching.setup.carriers[1].power_db = -10.0;
+  touching.setup.rms_dbfs = -13.0;
+  touching.setup.threshold_db = 6.0;
+  touching.windows = 24;
+  EstimatePlan edges = touching;
+  edges.name = "100 and 20 MHz channels at the band edges, 10 dB apart";
+  edges.setup.carriers = {carrier_at(100, large ? 392e6 : 171e6),
+                          carrier_at(20, large ? -432e6 : -211e6)};
+  edges.setup.carriers[1].power_db = -10.0;
+  for (const EstimatePlan& plan : {touching, edges}) {
+    std::vector<EstimateRun> runs;
+    std::vector<std::unique_ptr<Scenario>> scenarios;
+    run_plan(context, plan, &runs, &scenarios);
+    double settled = 0.0;
+    for (size_t s = 0; s < runs.size(); ++s) {
+      settled = std::max(settled, spread(plan, scenarios[s]->source(), runs[s], 16, plan.windows));
+    }
+    std::snprintf(text, sizeof text, "%s: EVM/budget spread %.3f from window 16", plan.name,
+                  settled);
+    bench.note(text);
+  }
 }
 
 }  // namespace
@@ -313,6 +369,7 @@ void test_fair_estimate(TestContext& context) {
                                    single_plan(bench, 20), moved_plan(bench)}) {
     largest = std::max(largest, run_plan(context, plan).largest);
   }
+  if (context.estimate_seeds > 0 && context.study == "band") band_sets(context);
   char text[80];
   std::snprintf(text, sizeof text, "largest EVM estimate error %.2f dB", largest);
   bench.note(text);

@@ -5,7 +5,9 @@
 
 #include <algorithm>
 #include <cmath>
+#include <climits>
 #include <cstdio>
+#include <memory>
 #include <string>
 
 #include "kcf_tb_study.h"
@@ -625,7 +627,156 @@ void study_plan(TestContext& context, const EvmStudyPlan& plan, std::vector<Tall
   bench.note(line);
 }
 
+// Bands of the plan's rule on the symbol grid: lo = (offset >> 16) - W / 2,
+// hi = lo + W, in units of Fs / 2^16, with W the occupied width
+std::vector<Band> plan_bands(const OfdmSource& source, const std::vector<kcf::CarrierEntry>& table,
+                             int carriers) {
+  const int symbol = source.symbol_length();
+  std::vector<Band> bands;
+  for (int k = 0; k < carriers; ++k) {
+    const int64_t width = std::llround(source.subcarriers(k) * 65536.0 / symbol);
+    const int64_t low = (int64_t{table[k].offset} >> 16) - (width >> 1);
+    const double scale = symbol / 65536.0;
+    bands.push_back(Band{low * scale, (low + width) * scale});
+  }
+  return bands;
+}
+
+// Band sums of a window by the recipes of the specification, from the
+// differences of every output beat
+kcf::BandSums recipe_sums(const std::vector<std::array<Complex, 2>>& difference, int64_t first,
+                          int64_t end, const std::vector<kcf::BandEdges>& bands, int lanes) {
+  kcf::BandSums sums;
+  sums.band.assign(bands.size(), 0);
+  const int64_t size = static_cast<int64_t>(difference.size());
+  for (int64_t h = (first + 255) / 256; 256 * h < end; ++h) {
+    std::vector<kcf::BandValue> blocks[2];
+    for (int lane = 0; lane < lanes; ++lane) {
+      kcf::BandFold fold(lanes, lane);
+      for (int64_t beat = 256 * (h - 1); beat < 256 * h + 256; ++beat) {
+        const Complex value =
+            beat >= 0 && beat < size ? difference[beat][lane] : Complex(0.0, 0.0);
+        fold.push(static_cast<int32_t>(value.real()), static_cast<int32_t>(value.imag()),
+                  blocks[lane]);
+      }
+    }
+    const std::vector<kcf::BandValue> spectrum =
+        lanes == 2 ? kcf::band_join(kcf::band_fft(blocks[0]), kcf::band_fft(blocks[1]))
+                   : kcf::band_fft(blocks[0]);
+    kcf::add_block_power(spectrum, bands, lanes, sums);
+  }
+  return sums;
+}
+
 }  // namespace
+
+// =============================================================================
+// Band estimate in the loop
+// =============================================================================
+
+void use_band_estimate(Scenario& scenario, Replay& replay, LoopGain* gain) {
+  Bench& bench = scenario.bench();
+  const int lanes = bench.config().lanes;
+  const int carriers = scenario.source().carriers();
+  const OfdmSource* source = &scenario.source();
+  Bench* checker = &bench;
+  if (gain != nullptr && gain->xx.empty()) {
+    gain->xx.assign(carriers, 0.0);
+    gain->xy.assign(carriers, 0.0);
+    gain->yy.assign(carriers, 0.0);
+  }
+  struct Previous {
+    int64_t end_beat = -1;
+    std::vector<int32_t> offsets;
+    std::vector<double> log_weight;
+    std::vector<double> log_evm;
+  };
+  auto previous = std::make_shared<Previous>();
+  Candidate candidate{"band", Kind::NoiseFixed, kPerLane, false, Taper::Sine, 1, true, 2, 17};
+  replay.model().set_estimate_hook([=](const kcf::EstimateQuery& query) {
+    const std::vector<Band> bands = plan_bands(*source, query.table, carriers);
+    const size_t end = static_cast<size_t>(query.end_beat) * lanes;
+    if (query.difference->size() * lanes < end) return std::vector<double>{};
+    std::vector<Complex> d(end);
+    for (size_t n = 0; n < end; ++n) d[n] = (*query.difference)[n / lanes][n % lanes] / 32768.0;
+    FixedStats stats;
+    const BlockEnergy energy =
+        fixed_energy(d, static_cast<size_t>(query.first_beat) * lanes, end, bands,
+                     source->symbol_length(), candidate, lanes, stats);
+
+    // The same by the recipes of the specification, which must agree
+    std::vector<kcf::BandEdges> edges;
+    for (int k = 0; k < carriers; ++k) {
+      const int width = static_cast<int>(
+          std::llround(source->subcarriers(k) * 65536.0 / source->symbol_length()));
+      edges.push_back(kcf::band_edges(query.table[k].enable, query.table[k].offset,
+                                      static_cast<uint16_t>(width)));
+    }
+    const kcf::BandSums sums =
+        recipe_sums(*query.difference, query.first_beat, query.end_beat, edges, lanes);
+    if (static_cast<double>(sums.total) != energy.total) {
+      checker->fail("band sums of the recipes differ from the study form");
+    }
+    for (int k = 0; k < carriers; ++k) {
+      if (static_cast<double>(sums.band[k]) != energy.inside[k]) {
+        checker->fail("band sum of carrier " + std::to_string(k) + " differs from the study form");
+      }
+    }
+
+    std::vector<double> evm2(carriers, 0.0);
+    const double samples = static_cast<double>(query.length) * lanes;
+    for (int k = 0; k < carriers; ++k) {
+      if (!query.table[k].enable || query.power[k] == 0 || sums.band[k] == 0) continue;
+      evm2[k] = (query.injected / kFullScale) * static_cast<double>(sums.band[k]) /
+                static_cast<double>(sums.total) / (samples * query.power[k] / kFullScale);
+    }
+
+    // Loop gain as the change of log2 EVM^2 against the change of log2 w
+    // between consecutive windows of one table, both against their mean
+    std::vector<int32_t> offsets;
+    std::vector<double> log_weight(carriers), log_evm(carriers);
+    bool usable = true;
+    for (int k = 0; k < carriers; ++k) {
+      offsets.push_back(query.table[k].enable ? query.table[k].offset : INT32_MIN);
+      usable = usable && query.table[k].enable && evm2[k] > 0.0 && query.weight[k] > 0;
+      log_weight[k] = usable ? std::log2(static_cast<double>(query.weight[k])) : 0.0;
+      log_evm[k] = usable ? std::log2(evm2[k]) : 0.0;
+    }
+    if (gain != nullptr && usable && previous->end_beat == query.first_beat &&
+        previous->offsets == offsets) {
+      double mean_x = 0.0, mean_y = 0.0;
+      for (int k = 0; k < carriers; ++k) {
+        mean_x += (log_weight[k] - previous->log_weight[k]) / carriers;
+        mean_y += (log_evm[k] - previous->log_evm[k]) / carriers;
+      }
+      for (int k = 0; k < carriers; ++k) {
+        const double x = log_weight[k] - previous->log_weight[k] - mean_x;
+        const double y = log_evm[k] - previous->log_evm[k] - mean_y;
+        gain->xx[k] += x * x;
+        gain->xy[k] += x * y;
+        gain->yy[k] += y * y;
+      }
+      ++gain->pairs;
+    }
+    *previous = Previous{usable ? query.end_beat : -1, offsets, log_weight, log_evm};
+    return evm2;
+  });
+}
+
+void print_loop_gain(Bench& bench, const LoopGain& gain) {
+  std::string line = "loop gain d lg EVM^2 / d lg w by carrier (least squares, " +
+                     std::to_string(gain.pairs) + " window pairs):";
+  double xx = 0.0, xy = 0.0;
+  char text[64];
+  for (size_t k = 0; k < gain.xx.size(); ++k) {
+    std::snprintf(text, sizeof text, " %.2f", gain.xx[k] > 0.0 ? gain.xy[k] / gain.xx[k] : 0.0);
+    line += text;
+    xx += gain.xx[k];
+    xy += gain.xy[k];
+  }
+  std::snprintf(text, sizeof text, ", pooled %.2f", xx > 0.0 ? xy / xx : 0.0);
+  bench.note(line + text);
+}
 
 // =============================================================================
 // Study over the plans of a test

@@ -7,6 +7,7 @@
 #include <cmath>
 #include <cstdio>
 
+#include "kcf_tb_study.h"
 #include "kcf_tb_tests.h"
 
 namespace kcf_tb {
@@ -454,12 +455,14 @@ void estimate_fair_swap(TestContext& context, const Setup& setup, const Setup& s
                         int before, int after) {
   Bench& bench = context.bench;
   double worst = 0.0;
+  LoopGain gain;
   for (int s = 0; s < context.estimate_seeds; ++s) {
     TestContext seeded{bench, context.prototype_file, context.seed + s};
     Scenario scenario(seeded, setup);
     scenario.source().schedule(CarrierChange{before, 3, swapped.carriers[3].offset_hz,
                                              swapped.carriers[3].power_db});
     Replay replay(scenario, true);
+    if (context.study == "band") use_band_estimate(scenario, replay, &gain);
     const uint64_t symbol_beats = scenario.source().symbol_length() / bench.config().lanes;
     std::vector<uint64_t> markers;
     for (int w = 0; w < before + after; ++w) markers.push_back(w * symbol_beats);
@@ -481,6 +484,7 @@ void estimate_fair_swap(TestContext& context, const Setup& setup, const Setup& s
   char text[80];
   std::snprintf(text, sizeof text, "largest spread %.3f", worst);
   bench.note(text);
+  if (context.study == "band") print_loop_gain(bench, gain);
 }
 
 void test_fair_swap(TestContext& context) {

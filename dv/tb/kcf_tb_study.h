@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "kcf_model.h"
+#include "kcf_model_numerics.h"
 #include "kcf_tb_signal.h"
 #include "kcf_tb_tests.h"
 
@@ -87,6 +88,18 @@ struct EvmStudyPlan {
 };
 
 void study_evm(TestContext& context, const std::vector<EvmStudyPlan>& plans);
+
+// The band estimate in place of the split, driving the controller of the
+// model (+study=band), and the loop gain it sees per carrier
+struct LoopGain {
+  std::vector<double> xx;
+  std::vector<double> xy;
+  std::vector<double> yy;
+  int pairs = 0;
+};
+
+void use_band_estimate(Scenario& scenario, Replay& replay, LoopGain* gain);
+void print_loop_gain(Bench& bench, const LoopGain& gain);
 
 }  // namespace kcf_tb
 

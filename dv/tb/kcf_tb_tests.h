@@ -23,7 +23,7 @@ struct TestContext {
   std::string prototype_file;
   uint64_t seed;
   int estimate_seeds = 0;  // +estimate=N, runs the bare model on N seeds instead
-  std::string study;       // +study=causes|candidates|all, with +estimate
+  std::string study;       // +study=causes|candidates|all|evm|band, with +estimate
 };
 
 struct TestCase {
