@@ -62,7 +62,8 @@ $(TB_SMALL_BIN): $(TB_DEPENDS)
 # -----------------------------------------------------------------------------
 
 .PHONY: tb_large tb_small test_large test_small test papr_study papr_seeds \
-        papr_seeds_large papr_seeds_small evm_study evm_study_large evm_study_small
+        papr_seeds_large papr_seeds_small evm_study evm_study_large evm_study_small \
+        evm_loop
 
 tb_large: $(TB_LARGE_BIN)
 
@@ -124,6 +125,17 @@ evm_study_large evm_study_small: evm_study_%: $(TB_BUILD_DIR)/tb-%/kcf_tb
 	  grep -q '^  D against the sum' $$log || \
 	    { echo "$$test ($*) printed no study, log $$log"; exit 1; }; \
 	  echo "$$test ($*)"; sed -n '2,$$p' $$log; \
+	done
+
+# The band estimate driving the weight loop, model alone: fairness, the
+# estimate sets and fair_swap on the sweep seeds
+evm_loop: $(TB_LARGE_BIN) $(TB_SMALL_BIN)
+	@for binary in $^; do \
+	  $$binary +test=fairness +estimate=8 +study=band && \
+	  $$binary +test=fair_estimate +estimate=4 +study=band && \
+	  for seed in $(SWEEP_SEEDS); do \
+	    $$binary +test=fair_swap +estimate=1 +seed=$$seed +study=band || exit 1; \
+	  done || exit 1; \
 	done
 
 # -----------------------------------------------------------------------------
