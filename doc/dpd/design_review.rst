@@ -1,0 +1,57 @@
+..
+   ============================================================================
+   design_review.rst
+   Failing cases found in the DPD architecture and their cover
+   ============================================================================
+
+#################################
+Kohima DPD Actuator Design Review
+#################################
+
+.. sectnum::
+
+******
+Method
+******
+
+The architecture of the DPD actuator was read against the requirements before
+any RTL was written, and every fault that a concrete case could show was
+fixed in the architecture. The cases are listed in the table below, with the
+fix that the design carries and the test that covers it. Test names are those
+of the top-level DPD test list (``make dpd_test``), and every test runs in
+both builds.
+
+*****
+Cases
+*****
+
+The cases and their cover are given in the table below.
+
+====  ===================================================  ========  =====================================================  ====================================
+Case  Failing case                                         Severity  Fix                                                    Cover
+====  ===================================================  ========  =====================================================  ====================================
+D1    Path delay 300.5 samples, gain -6 dB, phase 90       Major     Results are residuals. A write-back composes the lag    align_d1
+      degrees. A second alignment run on the aligned                 and fraction with the delay in 1/64 sample, with
+      capture measured lag 0 and gain 1 and a write-back             carry and borrow, and multiplies the observation
+      of absolute values undid the first run. Aligning               gain by 1/g with saturation. A write-back clears the
+      the same capture twice added the lag twice.                    capture's valid state.
+D2    Trigger on the window marker. Every window started   Major     Captures are one-shot. Software arms, the first        capture_triggers,
+      a new capture while software read the previous                 trigger while armed starts a capture, completion       register_capture_errors
+      one, so reads and the alignment saw mixed captures.            disarms, the data stay valid until the next arm, and
+                                                                     arming while an alignment runs is refused.
+D3    512 lags over 4096 samples need 2,097,152 complex    Major     The lag search runs on a 1024-sample segment with      align_run_time
+      multiply-accumulates, over 1 ms with a few                     four complex multipliers, and one more pass takes
+      multipliers.                                                   full-length sums at the peak and its neighbours.
+D4    Large build, input tap, path delay 1000 samples.     Major     The input tap is the bypass-matched copy at the        align_long_delay, align_edges
+      The input tap needed an integer delay near 1030                output stage, so both taps share the output latency.
+      while the output tap needed 0, and a write-back of             A write-back that leaves the delay range is refused
+      1030 wrapped to 6.                                             and reported as not found.
+D5    Branch 3 changes from l = e = 2 to l = 0, e = 3      Major     Each beat takes a bank tag at the envelope tap and     swap_delay_change, swap_stalled,
+      across a swap. Beats between the envelope tap and              carries it to the sum. The old bank becomes the        swap_traffic, pending_edge
+      the data tap used x(n) F_new(abs(x(n-2))). A swap              shadow only when no beat tagged with it remains.
+      issued while m_axis_tready was low let shadow                  While the swap is pending, shadow writes and a
+      writes reach the bank about to go live.                        second swap are refused.
+D6    Bypass cleared before the first beat after reset.    Minor     The block behaves as if every sample before the        reset_history, reset_traffic
+      Up to 7 output samples used data and envelope                  first beat after reset were zero.
+      history from before the reset.
+====  ===================================================  ========  =====================================================  ====================================
