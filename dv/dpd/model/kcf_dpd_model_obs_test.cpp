@@ -1,0 +1,577 @@
+// =============================================================================
+// kcf_dpd_model_obs_test.cpp
+// Self-test of the capture and alignment model
+// =============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "kcf_dpd_model.h"
+#include "kcf_dpd_model_obs.h"
+#include "kcf_dpd_model_test.h"
+
+using namespace kcf_dpd;
+using kcf_dpd_test::check;
+
+namespace {
+
+constexpr double kPi = 3.14159265358979323846;
+using Complex = std::complex<double>;
+
+// =============================================================================
+// Stimulus
+// =============================================================================
+
+// Random tones within +/- band of the sample rate, so that the value at any
+// position, also between samples, is known exactly
+class ToneSignal {
+ public:
+  ToneSignal(uint64_t seed, double band, double rms, int tones = 24) {
+    std::mt19937_64 rng(seed);
+    std::uniform_real_distribution<double> frequency(-band, band);
+    std::uniform_real_distribution<double> phase(0.0, 2.0 * kPi);
+    for (int t = 0; t < tones; ++t) {
+      frequencies_.push_back(frequency(rng));
+      phases_.push_back(phase(rng));
+    }
+    scale_ = rms * 32768.0 / std::sqrt(static_cast<double>(tones));
+  }
+
+  Complex at(double position) const {
+    Complex sum = 0.0;
+    for (size_t t = 0; t < frequencies_.size(); ++t) {
+      sum += std::polar(1.0, 2.0 * kPi * frequencies_[t] * position + phases_[t]);
+    }
+    return sum * scale_;
+  }
+
+  static Sample quantize(const Complex& value) {
+    auto component = [](double x) {
+      return static_cast<int16_t>(std::clamp(std::nearbyint(x), -32768.0, 32767.0));
+    };
+    return Sample{component(value.real()), component(value.imag())};
+  }
+
+ private:
+  std::vector<double> frequencies_;
+  std::vector<double> phases_;
+  double scale_;
+};
+
+Complex to_value(Sample sample) { return Complex(sample.i, sample.q); }
+
+// Drives the capture unit alone, one edge per call, with both streams moving
+// unless told otherwise
+class UnitDriver {
+ public:
+  explicit UnitDriver(const Config& config) : config_(config), unit_(config) {}
+
+  ObsModel& unit() { return unit_; }
+  uint64_t cycle() const { return cycle_; }
+
+  Sample tap_sample(int64_t m) const { return tap_(m); }
+  Sample obs_sample(int64_t n) const { return obs_(n); }
+
+  void set_tap(Sample (*source)(int64_t)) { tap_ = source; }
+  void set_obs(Sample (*source)(int64_t)) { obs_ = source; }
+
+  ObsEvents edge(bool tap = true, bool orx = true, bool trigger = false,
+                 bool user = false, uint16_t amp0 = 0, uint16_t amp1 = 0) {
+    ObsEdge edge;
+    edge.cycle = cycle_;
+    edge.step = tap;
+    edge.tap_valid = tap;
+    for (int lane = 0; lane < config_.lanes; ++lane) {
+      edge.tap_input[lane] = tap_(tap_count_ + lane);
+      edge.tap_output[lane] = Sample{static_cast<int16_t>(-edge.tap_input[lane].i),
+                                     edge.tap_input[lane].q};
+      edge.orx[lane] = obs_(obs_count_ + lane);
+    }
+    edge.tap_amp[0] = amp0;
+    edge.tap_amp[1] = amp1;
+    edge.tap_user = user;
+    edge.orx_valid = orx;
+    edge.trigger = trigger;
+    ObsEvents events;
+    unit_.clock(edge, events);
+    if (tap) tap_count_ += config_.lanes;
+    if (orx) obs_count_ += config_.lanes;
+    ++cycle_;
+    return events;
+  }
+
+  void run(int cycles) {
+    for (int n = 0; n < cycles; ++n) edge();
+  }
+
+  bool write(uint32_t addr, uint32_t data) {
+    return unit_.access(addr, true, data, cycle_).error;
+  }
+
+  bool command(uint32_t bit) { return unit_.command(bit, cycle_); }
+
+ private:
+  Config config_;
+  ObsModel unit_;
+  uint64_t cycle_ = 0;
+  int64_t tap_count_ = 0;
+  int64_t obs_count_ = 0;
+  Sample (*tap_)(int64_t) = [](int64_t m) {
+    return Sample{static_cast<int16_t>(m * 7 % 30011 - 15000),
+                  static_cast<int16_t>(m * 13 % 29989 - 14000)};
+  };
+  Sample (*obs_)(int64_t) = [](int64_t n) {
+    return Sample{static_cast<int16_t>(n * 11 % 20011 - 10000),
+                  static_cast<int16_t>(-(n * 3 % 19997) + 9000)};
+  };
+};
+
+bool same(Sample a, Sample b) { return a.i == b.i && a.q == b.q; }
+
+// Runs until the capture completes or aborts, returning the cycle of the pulse
+uint64_t run_to_pulse(UnitDriver& driver, bool* aborted, int limit = 10000) {
+  for (int n = 0; n < limit; ++n) {
+    const uint64_t cycle = driver.cycle();
+    const ObsEvents events = driver.edge();
+    if (events.capture_done || events.capture_aborted) {
+      *aborted = events.capture_aborted;
+      return cycle;
+    }
+  }
+  *aborted = true;
+  return 0;
+}
+
+}  // namespace
+
+// =============================================================================
+// Fractional delay filter
+// =============================================================================
+
+KCF_DPD_MODEL_CASE(frac_table) {
+  const FracTable& table = frac_coefficients();
+  const int32_t half[8] = {-401, 2551, -9339, 39957, 39957, -9339, 2551, -401};
+  for (int k = 0; k < kFracTaps; ++k) {
+    check(table[0][k] == (k == 3 ? 65536 : 0), "phase 0 is the identity");
+    check(table[32][k] == half[k], "phase 32 tap " + std::to_string(k));
+  }
+  int32_t worst_sum = 0;
+  int64_t worst_magnitude = 0;
+  for (int phase = 0; phase < kPhases; ++phase) {
+    int32_t sum = 0;
+    int64_t magnitude = 0;
+    for (int k = 0; k < kFracTaps; ++k) {
+      sum += table[phase][k];
+      magnitude += std::abs(table[phase][k]);
+      check(table[phase][k] >= -131072 && table[phase][k] <= 131071, "18-bit tap");
+    }
+    worst_sum = std::max(worst_sum, std::abs(sum - 65536));
+    worst_magnitude = std::max(worst_magnitude, magnitude);
+  }
+  check(worst_sum <= 4, "every phase sums to one within rounding");
+  check(worst_magnitude <= static_cast<int64_t>(1.5945 * 65536.0 + 1.0),
+        "magnitudes sum to at most 1.5945");
+}
+
+KCF_DPD_MODEL_CASE(frac_delay_error) {
+  // A tone set within 0.1 Fs, delayed by every phase, against the exact value
+  const ToneSignal signal(11, 0.1, 0.3);
+  double worst = -200.0;
+  for (int phase = 0; phase < kPhases; ++phase) {
+    double error = 0.0;
+    double power = 0.0;
+    for (int s = 100; s < 600; ++s) {
+      std::array<Sample, kFracTaps> window{};
+      for (int k = 0; k < kFracTaps; ++k) {
+        window[k] = ToneSignal::quantize(signal.at(s + kFracAhead - k));
+      }
+      const Complex word = to_value(frac_filter(window, phase));
+      const Complex exact = signal.at(s - phase / 64.0);
+      error += std::norm(word - exact);
+      power += std::norm(exact);
+    }
+    worst = std::max(worst, 10.0 * std::log10(error / power));
+  }
+  check(worst < -60.0, "error of the delay within 0.1 Fs below -60 dB, " +
+                           std::to_string(worst));
+}
+
+KCF_DPD_MODEL_CASE(gain_product_hand) {
+  check(same(gain_product(Sample{1000, -2000}, 0x10000, 0), Sample{1000, -2000}),
+        "unity gain");
+  check(same(gain_product(Sample{1000, -2000}, 0, 0x10000), Sample{2000, 1000}),
+        "gain j");
+  check(same(gain_product(Sample{1, 0}, 32768, 0), Sample{1, 0}), "half rounds up");
+  check(same(gain_product(Sample{-1, 0}, 32768, 0), Sample{0, 0}),
+        "minus half rounds up to zero");
+  check(same(gain_product(Sample{3, 0}, 32768, 0), Sample{2, 0}), "1.5 rounds to 2");
+  check(same(gain_product(Sample{32767, 32767}, 131071, 131071), Sample{0, 32767}),
+        "saturation of Q");
+  check(same(gain_product(Sample{-32768, 0}, -131072, 0), Sample{32767, 0}),
+        "saturation of the most negative product");
+  check(same(gain_product(Sample{-32768, -32768}, 131071, 0), Sample{-32768, -32768}),
+        "negative limit");
+}
+
+// =============================================================================
+// Capture control
+// =============================================================================
+
+KCF_DPD_MODEL_CASE(capture_software_words) {
+  for (const Config& config : {Config::large(), Config::small()}) {
+    UnitDriver driver(config);
+    check(!driver.write(reg::kCapDelay, 5 | (0u << 16)), "delay write");
+    check(!driver.write(reg::kCapGainI, 0x8000), "gain write");
+    driver.run(10);
+
+    // Arm, wait for the fill, trigger
+    check(!driver.command(reg::kCmdArm), "arm accepted");
+    const uint64_t arm_cycle = driver.cycle();
+    driver.edge();
+    check(driver.unit().status_bits() & reg::kStatusArmed, "armed after the arm");
+    check(driver.write(reg::kCapDelay, 7), "settings locked while armed");
+    driver.run(3);
+    check(!driver.command(reg::kCmdTrigger), "software trigger");
+    const uint64_t trigger_cycle = driver.cycle();
+    driver.edge();
+    const int lanes = config.lanes;
+    const int64_t moved = static_cast<int64_t>(trigger_cycle - arm_cycle - 1) * lanes;
+    check(moved < 5 + kFillMargin, "trigger before the fill is done");
+    check(driver.unit().state() == ObsModel::State::kArmed, "remembered, still armed");
+    while (driver.unit().state() == ObsModel::State::kArmed) driver.edge();
+    const uint64_t start = driver.unit().start_cycle();
+    const int64_t fill_at_start = static_cast<int64_t>(start - arm_cycle - 1) * lanes;
+    check(fill_at_start >= 5 + kFillMargin && fill_at_start - lanes < 5 + kFillMargin,
+          "start in the first cycle with F >= D + 8");
+
+    bool aborted = false;
+    const uint64_t pulse = run_to_pulse(driver, &aborted);
+    check(!aborted, "completes");
+    check(pulse == start + capture_span(config, 0) + 1, "done in c_end + 1");
+    check(driver.unit().valid(), "valid after completion");
+
+    const int64_t m0 = driver.unit().start_tap_sample();
+    const int64_t n0 = driver.unit().start_obs_sample();
+    bool words = true;
+    for (int k = 0; k < kCaptureSamples; ++k) {
+      const Sample tap = driver.tap_sample(m0 + k - 5);
+      const Sample obs = driver.obs_sample(n0 + k);
+      const Sample half = gain_product(obs, 0x8000, 0);
+      words &= same(driver.unit().tx_words()[k], tap);
+      words &= same(driver.unit().obs_words()[k], half);
+    }
+    check(words, "words are t(m0 + k - D) and g o(n0 + k)");
+  }
+}
+
+KCF_DPD_MODEL_CASE(capture_level_lane1) {
+  UnitDriver driver(Config::large());
+  driver.write(reg::kCapCtrl, kTriggerLevel);
+  driver.write(reg::kCapLevel, 20000);
+  driver.command(reg::kCmdArm);
+  driver.edge();
+  driver.run(6);
+
+  // Equal to the level is no trigger; above it in lane 1 starts at lane 1
+  driver.edge(true, true, false, false, 20000, 20000);
+  check(driver.unit().state() == ObsModel::State::kArmed, "a = L does not trigger");
+  const uint64_t start = driver.cycle();
+  driver.edge(true, true, false, false, 100, 20001);
+  check(driver.unit().state() == ObsModel::State::kCapture, "a > L in lane 1 starts");
+  check(driver.unit().start_lane() == 1, "start lane 1");
+  check(driver.unit().start_tap_sample() % 2 == 1, "m0 is odd");
+  bool aborted = false;
+  const uint64_t pulse = run_to_pulse(driver, &aborted);
+  check(!aborted && pulse == start + 2058 + 1 + 1, "c_end = c0 + 2058 + l0");
+  const int64_t m0 = driver.unit().start_tap_sample();
+  const int64_t n0 = driver.unit().start_obs_sample();
+  check(n0 == m0, "coincident start on free-running streams");
+  check(same(driver.unit().tx_words()[0], driver.tap_sample(m0)), "first word");
+  check(same(driver.unit().tx_words()[4095], driver.tap_sample(m0 + 4095)),
+        "last word");
+}
+
+KCF_DPD_MODEL_CASE(capture_marker_before_fill) {
+  UnitDriver driver(Config::small());
+  driver.write(reg::kCapCtrl, kTriggerMarker);
+  driver.write(reg::kCapDelay, 20);
+  driver.command(reg::kCmdArm);
+  driver.edge();
+  driver.edge(true, true, false, true);
+  driver.run(40);
+  check(driver.unit().state() == ObsModel::State::kArmed, "marker before the fill is lost");
+  driver.edge(true, true, false, true);
+  check(driver.unit().state() == ObsModel::State::kCapture, "marker after the fill starts");
+}
+
+KCF_DPD_MODEL_CASE(capture_external_and_sources) {
+  UnitDriver driver(Config::large());
+  driver.write(reg::kCapCtrl, kTriggerExternal);
+  driver.command(reg::kCmdArm);
+  driver.edge();
+  driver.run(10);
+  driver.command(reg::kCmdTrigger);
+  driver.edge();
+  check(driver.unit().state() == ObsModel::State::kArmed, "software trigger ignored");
+  driver.edge(false, true, true);
+  check(driver.unit().state() == ObsModel::State::kArmed,
+        "external trigger without a tap move is remembered");
+  driver.edge();
+  check(driver.unit().state() == ObsModel::State::kCapture,
+        "remembered trigger starts on the next move");
+}
+
+KCF_DPD_MODEL_CASE(capture_abort_rules) {
+  for (const Config& config : {Config::large(), Config::small()}) {
+    UnitDriver driver(config);
+    driver.command(reg::kCmdArm);
+    driver.edge();
+    driver.run(8);
+    driver.command(reg::kCmdTrigger);
+    driver.edge();
+    check(driver.unit().state() == ObsModel::State::kCapture, "started");
+    driver.run(100);
+    const uint64_t gap = driver.cycle();
+    driver.edge(true, false);
+    check(driver.unit().state() == ObsModel::State::kIdle, "observation gap aborts");
+    const ObsEvents events = driver.edge();
+    check(events.capture_aborted && !events.capture_done, "aborting in the next cycle");
+    check(driver.cycle() == gap + 2, "pulse one cycle after the gap");
+    check(driver.unit().aborted() && !driver.unit().valid(), "aborted flag");
+    check(!driver.unit().words_known(), "words of an aborted capture unknown");
+
+    // A transmit stall in the last write cycle aborts with no done
+    driver.command(reg::kCmdArm);
+    driver.edge();
+    check(!driver.unit().aborted(), "arm clears the aborted flag");
+    driver.run(8);
+    driver.command(reg::kCmdTrigger);
+    const uint64_t start = driver.cycle();
+    driver.edge();
+    driver.run(capture_span(config, 0) - 1);
+    driver.edge(false, true);
+    const ObsEvents last = driver.edge();
+    check(driver.cycle() == start + capture_span(config, 0) + 2, "stall in c_end");
+    check(last.capture_aborted && !last.capture_done, "abort in c_end, no done");
+
+    // Start with the observation stream idle
+    driver.command(reg::kCmdArm);
+    driver.edge();
+    driver.run(8);
+    driver.command(reg::kCmdTrigger);
+    driver.edge(true, false);
+    check(driver.unit().aborted(), "start and abort in c0");
+    check(driver.edge().capture_aborted, "aborting in c0 + 1");
+  }
+}
+
+KCF_DPD_MODEL_CASE(capture_arm_meets) {
+  const Config config = Config::large();
+  UnitDriver driver(config);
+  driver.command(reg::kCmdArm);
+  driver.edge();
+  driver.run(8);
+  driver.command(reg::kCmdTrigger);
+  const uint64_t start = driver.cycle();
+  driver.edge();
+  driver.run(capture_span(config, 0) - 1);
+
+  // Arm in c_end: armed, no done, not valid
+  driver.command(reg::kCmdArm);
+  driver.edge();
+  check(driver.unit().state() == ObsModel::State::kArmed, "armed");
+  const ObsEvents after = driver.edge();
+  check(!after.capture_done && !after.capture_aborted, "no pulse");
+  check(!driver.unit().valid(), "not valid");
+  check(driver.cycle() == start + capture_span(config, 0) + 2, "arm met c_end");
+
+  // Trigger with the arm: ignored, and not remembered
+  driver.run(20);
+  driver.command(reg::kCmdArm);
+  driver.command(reg::kCmdTrigger);
+  driver.edge();
+  driver.run(20);
+  check(driver.unit().state() == ObsModel::State::kArmed, "trigger with the arm ignored");
+
+  // Alignment refused while armed
+  check(driver.command(reg::kCmdAlign), "align refused while armed");
+}
+
+// =============================================================================
+// Alignment
+// =============================================================================
+
+namespace {
+
+struct Pair {
+  std::vector<Sample> tx;
+  std::vector<Sample> obs;
+};
+
+// Observation = gain times the transmit signal delay samples later
+Pair make_pair(uint64_t seed, double delay, Complex gain, double band = 0.05) {
+  const ToneSignal signal(seed, band, 0.2);
+  Pair pair;
+  for (int n = 0; n < kCaptureSamples; ++n) {
+    pair.tx.push_back(ToneSignal::quantize(signal.at(n)));
+    pair.obs.push_back(ToneSignal::quantize(gain * signal.at(n - delay)));
+  }
+  return pair;
+}
+
+AlignSettings range(int first, int count) {
+  AlignSettings settings;
+  settings.first = first;
+  settings.count = count;
+  return settings;
+}
+
+}  // namespace
+
+KCF_DPD_MODEL_CASE(align_integer_and_gain) {
+  const Complex gain = std::polar(0.5, 1.0);
+  const Pair pair = make_pair(3, 7.0, gain);
+  const AlignResult result =
+      align_captures(pair.tx, pair.obs, range(-20, 64), 0, 0, 0x10000, 0);
+  check(!result.not_found, "found");
+  check(result.lag == 7 && result.frac == 0, "lag 7 fraction 0, got " +
+                                                   std::to_string(result.lag) + " " +
+                                                   std::to_string(result.frac));
+  const Complex measured(result.gain_i / 65536.0, result.gain_q / 65536.0);
+  check(std::abs(measured - gain) < 1e-3, "gain within 1e-3");
+  check(result.metric > 65000, "metric near one");
+}
+
+KCF_DPD_MODEL_CASE(align_fraction) {
+  int worst = 0;
+  for (int sixtyfourths = -40; sixtyfourths <= 40; sixtyfourths += 5) {
+    const double delay = 100.0 + sixtyfourths / 64.0;
+    const Pair pair = make_pair(21 + sixtyfourths, delay, std::polar(1.3, -2.0));
+    const AlignResult result =
+        align_captures(pair.tx, pair.obs, range(90, 20), 0, 0, 0x10000, 0);
+    const int measured = 64 * result.lag + result.frac;
+    worst = std::max(worst, std::abs(measured - (6400 + sixtyfourths)));
+  }
+  check(worst <= 2, "fraction within 2/64 in one run, worst " + std::to_string(worst));
+}
+
+KCF_DPD_MODEL_CASE(align_not_found_cases) {
+  const Pair pair = make_pair(5, 7.0, Complex(1.0, 0.0));
+
+  // Peak at the first lag
+  AlignResult edge = align_captures(pair.tx, pair.obs, range(7, 10), 0, 0, 0x10000, 0);
+  check(edge.not_found && edge.edge && edge.lag == 7 && edge.frac == 0 &&
+            edge.gain_i == 0 && edge.metric == 0,
+        "peak at the first lag");
+  edge = align_captures(pair.tx, pair.obs, range(-2, 10), 0, 0, 0x10000, 0);
+  check(edge.not_found && edge.edge && edge.lag == 7, "peak at the last lag");
+
+  // Floor: an unrelated tone set 20 dB down keeps the metric below one
+  Pair noisy = pair;
+  const ToneSignal other(77, 0.05, 0.02);
+  for (int n = 0; n < kCaptureSamples; ++n) {
+    noisy.obs[n] = ToneSignal::quantize(to_value(pair.obs[n]) + other.at(n));
+  }
+  const AlignResult open = align_captures(noisy.tx, noisy.obs, range(0, 16), 0, 0, 0x10000, 0);
+  check(!open.not_found && open.metric < 0xFFFF && open.metric > 0xF000, "metric near 0.99");
+  AlignSettings strict = range(0, 16);
+  strict.floor = static_cast<uint16_t>(open.metric + 1);
+  const AlignResult floor = align_captures(noisy.tx, noisy.obs, strict, 0, 0, 0x10000, 0);
+  check(floor.not_found && floor.gain_i == open.gain_i && floor.metric == open.metric,
+        "metric below the floor keeps the values");
+  strict.floor = open.metric;
+  check(!align_captures(noisy.tx, noisy.obs, strict, 0, 0, 0x10000, 0).not_found,
+        "metric equal to the floor is found");
+
+  // Silent observation
+  const std::vector<Sample> silent(kCaptureSamples);
+  const AlignResult quiet = align_captures(pair.tx, silent, range(0, 16), 0, 0, 0x10000, 0);
+  check(quiet.not_found && quiet.gain_i == 0 && quiet.metric == 0, "O = 0");
+
+  // Write-back out of range
+  AlignSettings back = range(0, 16);
+  back.write_back = true;
+  const AlignResult far = align_captures(pair.tx, pair.obs, back, 1020, 0, 0x10000, 0);
+  check(far.not_found && !far.written_back, "composed delay above 1023 63/64");
+  const AlignResult fits = align_captures(pair.tx, pair.obs, back, 1016, 63, 0x10000, 0);
+  check(!fits.not_found && fits.written_back && fits.idelay == 1023 && fits.fdelay == 63,
+        "composed delay at the top of the range");
+}
+
+KCF_DPD_MODEL_CASE(align_write_back_compose) {
+  // Residual 3 - 10/64 samples: a borrow from the integer part
+  const Complex gain = std::polar(2.0, 0.5);
+  const Pair pair = make_pair(9, 3.0 - 10.0 / 64.0, gain);
+  AlignSettings settings = range(-4, 16);
+  settings.write_back = true;
+  const AlignResult result =
+      align_captures(pair.tx, pair.obs, settings, 40, 5, 0x8000, 0x1000);
+  check(result.written_back, "written back");
+  const int expected = 64 * 40 + 5 + 64 * 3 - 10;
+  const int composed = 64 * result.idelay + result.fdelay;
+  check(std::abs(composed - expected) <= 1, "composed delay 64 D + f + 64 lag + frac");
+  check(result.lag == 2 && result.frac >= 53 && result.frac <= 55, "lag 2, fraction 54");
+
+  // New gain C / g
+  const Complex old_gain(0x8000 / 65536.0, 0x1000 / 65536.0);
+  const Complex composed_gain(result.cap_gain_i / 65536.0, result.cap_gain_q / 65536.0);
+  check(std::abs(composed_gain - old_gain / gain) < 2e-4, "gain C / g");
+}
+
+KCF_DPD_MODEL_CASE(align_run_time) {
+  check(align_cycles(Config::large(), 512, false) == 136286, "512 lags, large");
+  check(align_cycles(Config::small(), 512, false) == 140776, "512 lags, small");
+  check(align_cycles(Config::large(), 3, true) == 2 + 1028 + 40, "edge, large");
+  check(align_cycles(Config::small(), 9, false) == 2 + 2 * 2062 + 40 + 8206 + 560,
+        "9 lags, small");
+}
+
+KCF_DPD_MODEL_CASE(align_unit_timing) {
+  const Config config = Config::small();
+  UnitDriver driver(config);
+  check(driver.command(reg::kCmdAlign), "align refused without a capture");
+  driver.write(reg::kAlignCtrl, 1);
+  check(driver.write(reg::kAlignRange, (600u << 16)), "count above 512 refused");
+  check(driver.write(reg::kAlignRange, (100u << 16) | 1000u), "last lag above 1023 refused");
+  check(!driver.write(reg::kAlignRange, (8u << 16) | 0x7FCu), "range -4, 8 lags");
+
+  driver.command(reg::kCmdArm);
+  driver.edge();
+  driver.run(8);
+  driver.command(reg::kCmdTrigger);
+  driver.edge();
+  bool aborted = false;
+  run_to_pulse(driver, &aborted);
+  check(!aborted && driver.unit().valid(), "capture valid");
+
+  check(!driver.command(reg::kCmdAlign), "align accepted");
+  const uint64_t start = driver.cycle();
+  driver.edge();
+  check(driver.unit().align_busy(), "busy from s + 1");
+  check(driver.command(reg::kCmdArm), "arm refused while busy");
+  check(driver.write(reg::kCapDelay, 1), "capture settings locked while busy");
+  uint64_t done = 0;
+  for (int n = 0; n < 200000 && done == 0; ++n) {
+    const uint64_t cycle = driver.cycle();
+    if (driver.edge().align_done) done = cycle;
+  }
+  const AlignResult& result = driver.unit().result();
+  check(done == start + align_cycles(config, 8, result.edge), "completes in s + R");
+  check(driver.unit().align_valid() && !driver.unit().align_busy(), "valid after");
+
+  AlignSettings settings = range(-4, 8);
+  settings.write_back = true;
+  const AlignResult expected = align_captures(driver.unit().tx_words(),
+                                              driver.unit().obs_words(), settings,
+                                              0, 0, 0x10000, 0);
+  check(result.lag_word() == expected.lag_word() && result.gain_i == expected.gain_i &&
+            result.gain_q == expected.gain_q && result.metric == expected.metric &&
+            result.not_found == expected.not_found,
+        "published result of the words");
+  check(driver.unit().valid() == !expected.written_back,
+        "valid cleared only by a write-back");
+}
