@@ -1,0 +1,478 @@
+..
+   ============================================================================
+   verification.rst
+   DPD actuator verification plan and results
+   ============================================================================
+
+##########################################
+Kohima DPD Actuator Verification Plan
+##########################################
+
+.. sectnum::
+
+********
+Approach
+********
+
+The actuator has one transaction-level reference model in C++
+(``dv/dpd/model``). It was written from the Kohima DPD Actuator Interface
+Specification and the Kohima DPD Actuator Registers document alone, without
+reading the RTL. It predicts every output beat bit for bit, and it mirrors the
+flow control of the block cycle by cycle, so that it also predicts the value
+of every output port in every cycle. A double-precision evaluation of the GMP
+from the same tables runs beside it and bounds the arithmetic error.
+
+The top-level testbench (``dv/dpd/tb``) is a C++ Verilator harness around
+``kcf_dpd_top``, built once per build with assertions enabled. It starts from
+random initial state, drives the transmit and observation streams with random
+gaps, the sink with random backpressure, the trigger input and the APB port,
+and compares every output port with the model in every cycle. Tests run on
+fixed seeds.
+
+***************
+Reference model
+***************
+
+Actuator datapath
+=================
+
+The model forms the extended amplitude, the table position, the interpolated
+gain, the exact complex products and the rounded and saturated output exactly
+as the sections Amplitude, Interpolation and Branch product and sum of the
+interface specification give them. It keeps the input samples of the stream
+since the last reset, with zeros before the first sample, and reads sample
+n - l_b and the position of sample n - e_b for each enabled branch of the bank
+that the beat took as its tag. A beat with the bypass tag leaves unchanged and
+never counts as saturated.
+
+The double-precision evaluation uses the exact magnitude of x instead of the
+integer square root, the exact linear interpolation between the two table
+entries, and exact products and sums with no rounding or saturation. It reads
+the same tables, delays, enables and tags as the fixed-point model.
+
+Cycle mirror
+============
+
+The model is clocked with the port values of each cycle. It holds the two
+register slices, the N pipeline stages and the reset synchronizer, and steps
+exactly when the input slice holds a beat and the output slice holds fewer
+than two. The beat that a step moves into stage 11 takes the bank in force and
+the bypass setting before the edge as its tags, and its output is formed
+there, because no write can reach its bank before it leaves. From this the
+model predicts ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tdata``,
+``m_axis_tuser``, ``s_orx_tready`` and ``irq`` in every cycle, which checks
+the latency of N + 2 cycles, the fill of the first N steps and the stall rules
+in every test.
+
+Registers
+=========
+
+The register model decodes every address of the map and gives each access its
+wait cycles, its ``pslverr``, its read data and its effect in its first access
+cycle, as the section Transfer timing of the register document gives them,
+including a transfer whose setup cycle lies in the reset window. It
+holds both banks with their settings, tables and written bits, the pending
+count of 13 steps after a swap, the refused-swap flag, IRQ_STATUS, IRQ_MASK,
+the registered ``irq`` and the four saturating statistics counters. The
+verdict of a swap reaches STATUS, IRQ_STATUS and STAT_SWAPS at the end of its
+response cycle, and a statistics clear wins over an event of its own cycle. Table
+contents survive reset, and an entry that has not been written since power-up
+reads as unknown and is not compared.
+
+The capture and alignment model plugs into the register model through one
+interface (``kcf_dpd::ObsUnit``). It receives the accesses of the capture and
+alignment registers and windows, the capture commands, and at every edge the
+beat at stage N - 1 with the observation beat and the trigger input, and it
+returns the STATUS bits and the events that set interrupts and statistics.
+
+Model self-test
+===============
+
+``make -C dv/dpd/model check`` builds the model with its self-test cases,
+which live in files named ``*_test.cpp``, and prints one line per case and a
+closing count. The cases of the actuator part are listed in the table below.
+
+========================  =======================================================
+Case                      Check
+========================  =======================================================
+amplitude_hand            A, index and fraction of hand-worked samples
+amplitude_random          Integer square-root bound on 200,000 random samples
+interpolate_hand          Rounding of the interpolation toward minus infinity
+round_saturate_hand       Output rounding at the half LSB and saturation
+coef_words                Sign extension and width of table words
+unity_gain                Unity table reproduces full-scale inputs
+negative_unity_saturates  Gain -1 on -1 saturates and is flagged
+no_branch_is_zero         No enabled branch gives zero, bypass gives x
+direct_random             Model against a direct evaluation over a flat stream
+delay_lines               Data delays 0 to 7 across lanes, zero history
+envelope_delay            Envelope delay 3 across lanes
+ideal_close               Fixed point within 80 dB of the double evaluation
+register_reset_values     Reset value of every register
+register_errors           Unmapped, read-only, strobe, command and range refusals
+register_wait_cycles      Wait cycles of every kind of access
+refused_swap              Pending state, refused swap, written bits per component
+refused_swap_timing       SWAP_REFUSED and ``irq`` from cycle a + 2
+written_bits_reset        Written bits cleared and tables kept by reset
+stats_clear_wins          A clear wins over a saturated beat of its cycle
+latency_stream            N + 2 cycles, one beat per cycle, order
+backpressure_slices       Slice fill and the step condition under a stalled sink
+swap_tag_rule             Bank tags around a swap, end of the pending state
+statistics_irq            Saturation count, clear, mask and ``irq`` level
+reset_outputs             Ports low in reset and until two edges after release
+========================  =======================================================
+
+*********
+Testbench
+*********
+
+Drivers and checks
+==================
+
+The drivers and checks of the testbench are given in the table below.
+
+========================  ============================================================
+Part                      Behaviour
+========================  ============================================================
+``s_axis``                Queue of beats, random idle cycles, TUSER on random beats
+``m_axis``                Random stalls of random length, or a hold for a test
+``s_orx`` and trigger     Queue or per-cycle source with random gaps, trigger pulses
+APB                       One transfer at a time, setup then access, waits for
+                          ``pready``, random ``pprot`` and read ``pstrb``
+Port checker              Every output port against the model in every cycle,
+                          ``prdata`` zero outside a completed read
+Watchdog                  Stops a test after 20,000,000 cycles, and an access after
+                          16 access cycles
+Assertions                RTL assertions are enabled and stop the run
+========================  ============================================================
+
+The checker starts with the first clock edge, because before it the flops of
+the simulation hold random initial values and a reset that is low from time
+zero gives no reset edge.
+
+Software layer
+==============
+
+Tests program the block as software would. Each branch holds GMP
+coefficients a_k, and its table is F_b(k/64) = sum a_kb (k/64)^k for k from 0
+to 64, rounded to Q2.16 and saturated to 18 bits. A program writes every entry
+of every enabled branch and every setting into the shadow bank and then
+swaps.
+
+Adding tests
+============
+
+A test is a function registered with ``KCF_DPD_TEST(name, seed)`` from
+``kcf_dpd_tb_bench.h`` in any file of ``dv/dpd/tb``. Every ``.cpp`` file of
+``dv/dpd/tb`` and ``dv/dpd/model`` except the self-test files is compiled into
+the testbench, so a new file needs no change elsewhere. The register header
+``sw/kcf_dpd_regs.h`` is compiled into the testbench, and static assertions
+compare its offsets, fields and reset values with the testbench register map.
+
+*********
+Test list
+*********
+
+The actuator tests are listed in the table below. Each runs in both builds on
+its own seed, and ``make dpd_test_large TESTS=name`` runs one test alone.
+
+=========================  ===========================================================
+Test                       Purpose
+=========================  ===========================================================
+smoke                      Bypass, then a realistic program, bit-exact output
+random_tables              Random programs and raw random tables, delays 0 to 7,
+                           random enables, random full-range inputs
+full_scale                 Full-scale components and amplitudes above full scale,
+                           unity gain, saturation and its count
+accuracy                   Output error against the double evaluation
+throughput                 One beat per cycle, N + 2 cycles for every beat, every
+                           offered beat taken with the sink ready
+backpressure               Random gaps and stalls, observation noise, triggers
+reset_traffic              Reset under traffic and in an access, beats and an
+                           access in the first cycle after reset, and an access
+                           whose setup cycle lies in the reset window
+reset_history              Bypass cleared before the first beat after reset, delays
+                           of 7, no sample from before the reset in the output
+reset_pending              Reset in the pending state and in a shadow write
+bypass_traffic             Bypass changes under traffic and backpressure
+swap_traffic               Swaps of random banks under traffic, bypass changes in
+                           the pending state, swap count
+swap_delay_change          A branch from l = e = 2 to l = 0, e = 3 across a swap at
+                           several steps
+swap_stalled               Swap while ``m_axis_tready`` is low, shadow writes and a
+                           second swap refused in the pending state
+pending_edge               Shadow writes and swaps on every cycle around the end of
+                           the pending state, with and without stalls
+refused_swap               Unwritten entry in an enabled branch, SWAP_REFUSED and
+                           ERROR, recovery, disabled branches never block
+random_ops                 Random accesses of every kind, swaps, commands and
+                           resets under random traffic
+register_map               Reset values, writable and reserved bits, BUILD
+register_errors            Every refusal that does not depend on a capture
+register_capture_errors    Refusals while armed, capture window after a capture
+register_align_errors      Refusals while an alignment runs
+statistics                 Saturated samples and swaps, reads and a clear under
+                           traffic
+interrupts                 Mask, clear, ``irq`` level
+=========================  ===========================================================
+
+*******************
+Targets and results
+*******************
+
+The two targets of the actuator are given with their results in the table
+below. They were measured with ``make dpd_test`` on the test seeds. A test
+that misses a target prints a MISS line with the target name
+(``double_error`` or ``throughput``).
+
+===================================================  ===========  ===========
+Target                                               Large        Small
+===================================================  ===========  ===========
+Output error below signal power, at least 70 dB      85.0 dB      85.0 dB
+Beats per cycle with both sides ready                1            1
+Cycles from input to output with both sides ready    26           26
+===================================================  ===========  ===========
+
+The accuracy test runs 16,384 samples of a noise-like multitone signal at
+-13 dBFS RMS through six branches in the small build and eight in the large
+build, with gains near 1 and memory of up to three samples. The error is
+dominated by the rounding of the output to 16 bits.
+
+Every actuator test passed in both builds on its own seed, and also on seeds
+3101, 3202 and 3303. The tests random_ops, random_tables, bypass_traffic,
+swap_traffic and pending_edge also passed on the twenty seeds 9001 to 9020.
+
+*************
+Runs and logs
+*************
+
+The make targets are given in the table below. ``DPD_TB_BUILD_DIR`` sets the
+build folder (``build/dpd`` by default), ``TESTS`` selects tests by name and
+``DPD_TB_JOBS`` runs that many at once.
+
+==================  ==========================================================
+Target              Action
+==================  ==========================================================
+dpd_tb_large        Builds the large testbench
+dpd_tb_small        Builds the small testbench
+dpd_test_large      Runs the tests of the large build
+dpd_test_small      Runs the tests of the small build
+dpd_test            Runs the tests of both builds
+dpd_model_check     Builds and runs the model self-test
+==================  ==========================================================
+
+A log opens with ``TEST name build large seed n`` and ends with ``PASS name``
+or ``FAIL name``. Notes are indented by two spaces, a failed check prints an
+``ERROR`` line and ends the test, and a missed target prints a ``MISS`` line
+and the test runs on. ``dv/dpd/tb/run_tests.sh`` prints one verdict per run
+and closes with the counts of passed and failed runs. A test listed in
+``dv/dpd/known_failures.txt`` reports KNOWN-FAIL and does not fail the run
+only when every failed check in its log is a MISS of a target listed for it.
+
+*****************
+Not covered here
+*****************
+
+The statistics counters saturate at 2^32 - 1, which no test reaches in
+simulation, so the saturation itself is not checked.
+
+**********************
+Capture and alignment
+**********************
+
+Capture and alignment model
+===========================
+
+The capture and alignment part of the reference model
+(``dv/dpd/model/kcf_dpd_model_obs.cpp``) was written from the Kohima DPD
+Actuator Capture and the Kohima DPD Actuator Alignment specifications alone,
+without reading the RTL. It registers itself as the ``ObsUnit`` of the register
+model, so every test of the testbench runs with it.
+
+The capture model holds the states Idle, Armed and Capture, the valid and
+aborted flags, the remembered trigger and the fill count, which counts the tap
+samples moved after the arm cycle. It starts a capture in the first cycle that
+meets every start condition, takes the start lane of the level trigger, and
+ends it in cycle c0 + Q + l0 + 4096 / L - 1 or aborts it in the first cycle in
+which either stream does not move. The ``done`` and ``aborting`` pulses, and
+with them the statistics and interrupts, come one cycle later. It records the
+tap stream from the arm on and the observation stream from the start, and at
+completion forms the transmit words with the 8-tap filter and the observation
+words with the gain product. The filter coefficients are computed from the
+Kaiser-windowed sinc of the specification in double precision and rounded.
+Words of an aborted capture, of a capture stopped by an arm command or by
+reset, and the capture RAM contents after power-up are unknown to the model,
+and reads of them are not compared.
+
+The alignment model computes the whole result at the start command from the
+captured words: the segment sums and their 17-bit keys, the full-length sums,
+the parabola steps, the interpolated correlation, the gain, the reciprocal,
+the metric, the not-found cases in their order and the composed settings, in
+64-bit and 128-bit integers. It publishes the result in cycle s + R, with R
+from the run-time formula, and busy, ALIGN_VALID, the write-back and the clear
+of the capture's valid state follow the unit's timing.
+
+The self-test cases of this part are listed in the table below.
+
+=============================  =======================================================
+Case                           Check
+=============================  =======================================================
+frac_table                     Phase 0 and phase 32 against the specification, tap
+                               sums, 18-bit range, sum of magnitudes below 1.5945
+frac_delay_error               Delay error of every phase below -60 dB within 0.1 Fs
+gain_product_hand              Rounding at the half LSB and saturation of the gain
+capture_software_words         Remembered software trigger, start at F >= D + 8,
+                               done in c_end + 1, words t(m0 + k - D) and g o(n0 + k)
+capture_level_lane1            Level strictly above L, start at lane 1, c_end
+capture_marker_before_fill     A marker before the fill is lost
+capture_external_and_sources   Other sources ignored, an external trigger remembered
+capture_abort_rules            Gap mid-capture, stall in c_end, gap in c0
+capture_arm_meets              Arm in c_end, arm with a trigger, align refused
+align_integer_and_gain         Integer lag and gain on a known path
+align_fraction                 Fraction within 2/64 over residuals of -40 to 40/64
+align_not_found_cases          Both edges, floor, silent observation, write-back
+                               above the range and at its top
+align_write_back_compose       Borrow from the integer part, gain C / g
+align_run_time                 R for 512 lags in both builds and at the edge
+align_unit_timing              Busy from s + 1, completion in s + R, locks, result
+=============================  =======================================================
+
+Observation and PA harness
+==========================
+
+The transmit input is a record of whole OFDM symbols, fed cyclically from its
+first sample after every reset. Each carrier is a 100 MHz NR carrier of 273
+resource blocks at 30 kHz with random 256QAM symbols, and a symbol is one
+period of the FFT (32,768 samples in the large build and 16,384 in the small
+build), with no cyclic prefix.
+
+The observation stream is built on the coincidence rule of the capture
+specification. In every cycle the testbench offers the observation beat that
+is coincident with the tap beat that the model moves out of stage N - 1 in
+that cycle, from a periodic record indexed by tap sample. Sample m of that
+record is the observation path's response at m - P to the PA response to the
+actuator output, so a path of delay P is matched by D + f/64 = P and C g = 1.
+The path applies a delay by a 96-tap Kaiser-windowed sinc, a gain, a phase and
+complex white noise 45 dB below the observed signal power, and rounds to 16
+bits.
+
+The PA model and the software adaptation are given in the table below.
+
+====================  ====================================================================
+Part                  Model
+====================  ====================================================================
+PA                    Memory polynomial of orders 1 to 7 (odd and even) over the present
+                      and three past samples. The static curve is a soft limiter fitted
+                      by least squares, compressed 1.5 dB at the 1e-4 amplitude of the
+                      test record, with 4 degrees of AM/PM there. Taps 1 to 3 hold 30,
+                      12 and 5 percent of the nonlinear terms.
+Alignment             Search over 512 lags from lag -8 with write-back, stepped by 504
+                      lags while not found, then a refining run over lags -4 to 11 on
+                      a new capture
+Estimation            Indirect learning on the output tap: least squares of the
+                      transmit words against x(n - l) \|x(n - e)\|^k of the observation
+                      words, k from 0 to 6, for 12 branches (large) or 8 (small) with
+                      delays up to 4, a ridge of 1e-5 on unit-norm columns
+Tables                F_b(k/64) in Q2.16 through the software layer, every branch
+                      written, a swap, bypass cleared after the first round
+Trigger               Level trigger at 0.8 of the 1e-4 amplitude, so that every capture
+                      holds a peak
+ACLR                  Adjacent 100 MHz channel against the nearest carrier, the worse
+                      side, on the FFT of whole symbols of the PA output
+NMSE                  PA output against the input, with the least-squares complex gain
+====================  ====================================================================
+
+The small ridge is needed because the cross-term columns are nearly collinear
+on a signal this oversampled. Without it the fit cancels large branch values
+that the Q2.16 tables cannot hold.
+
+Tests
+=====
+
+The capture and alignment tests are listed in the table below. Every capture
+word and alignment result is read over APB and compared with the model, and
+the STATUS, interrupt and statistics reads and ``irq`` are compared in every
+cycle.
+
+=======================  ==================================================================
+Test                     Purpose
+=======================  ==================================================================
+capture_triggers         Software, external, marker and level triggers, both taps, random
+                         D, f and gain, a level start at lane 1, all 8192 words per
+                         capture, words against the stimulus where f = 0
+capture_abort_stall      Abort on an output stall and on an input gap near c_end, ERROR,
+                         STAT_ABORTS, align refused, a clean capture after
+capture_abort_gap        Observation gaps in c0, mid-capture and in c_end
+capture_reset            Reset in a capture, first transfer in the first open cycle,
+                         settings and counts reset, a capture after
+align_reset              Reset in an alignment, results zero, the sequence again
+capture_backpressure     Random gaps, stalls and observation gaps while armed, captures
+                         and alignments under traffic, a capture under backpressure
+align_d1                 Path 300.5 samples, -6 dB, 90 degrees: two runs compose, the
+                         written-back capture is not aligned again, NMSE of capture 3
+align_long_delay         Path 1000 samples plus a random fraction, input tap, stepped range
+align_edges              Peak at the first and last lag, write-back above 1023 63/64 and
+                         below zero refused, the same result found without write-back
+align_run_time           R for 512, 3 (edge) and 61 lags against the specified formula
+align_accuracy           Six random paths (target below)
+loop_one_carrier         Closed loop, one 100 MHz carrier (target below)
+loop_two_carriers        Closed loop, two 100 MHz carriers, 200 MHz, large build only
+=======================  ==================================================================
+
+Targets and results
+===================
+
+The targets of capture, alignment and the closed loop are given with their
+results in the table below. They were measured with ``make dpd_test`` on the
+test seeds, and the test names are given. A missed target prints a MISS line
+with one of the names ``align_lag``, ``align_frac``, ``align_gain``,
+``align_phase``, ``align_nmse``, ``align_runs``, ``loop_aclr`` and
+``loop_nmse``.
+
+==============================================  =================  ==============  ==============
+Target                                          Test               Large           Small
+==============================================  =================  ==============  ==============
+Integer lag exact                               align_accuracy     6 of 6 paths    6 of 6 paths
+Fraction within 1/32 sample                     align_accuracy     0.0127 sample   0.0092 sample
+Gain within 0.05 dB                             align_accuracy     0.0019 dB       0.0013 dB
+Phase within 0.5 degree                         align_accuracy     0.002 degree    0.003 degree
+Runs per search range, at most 2                align_accuracy     2               2
+Aligned-capture NMSE, -40 dB or lower           align_accuracy     -44.29 dB       -44.00 dB
+ACLR improvement, at least 15 dB, one carrier   loop_one_carrier   34.16 dB        20.87 dB
+NMSE, -35 dB or lower, one carrier              loop_one_carrier   -55.37 dB       -53.96 dB
+ACLR improvement, two carriers                  loop_two_carriers  29.47 dB        not run
+NMSE, two carriers                              loop_two_carriers  -50.46 dB       not run
+Alignment of 512 lags                           align_run_time     136,286 cycles  140,776 cycles
+==============================================  =================  ==============  ==============
+
+The alignment figures are the worst over the six paths of the test, with
+delays of 34 to 1000 samples and gains of -6 to +6 dB. In the large build
+three of the paths carry two carriers. A path is found by one run in each
+search range and refined by a second run. The closed-loop figures are taken
+after the fifth round. The loop starts from bypass with 1.5 dB of compression,
+an ACLR of 37.6 dB (one carrier, large), 36.7 dB (two carriers) and 39.7 dB
+(small) and an NMSE of -29.8 to -31.0 dB, and on the test seeds it meets both
+targets from the first round on. Two carriers occupy 200 MHz, so that test
+exists in the large build only. The D1 case ends with a residual below 0.0001
+sample, 0.002 dB and 0.005 degree and an aligned-capture NMSE of -44.87 dB
+(large) and -44.90 dB (small), and the 1000-sample path with a residual below
+0.0001 sample and an NMSE of -45.04 dB (large) and -45.05 dB (small). Every
+capture and alignment test passed in both builds on its own seed.
+
+The closed-loop tests and align_accuracy were also run on the held-out seeds
+7101, 7202, 7303 and 7404, which took no part in choosing the PA, the path or
+the adaptation, with ``make dpd_loop_seeds`` outside CI. Every run passed. The
+worst result over the four seeds is given in the table below.
+
+===================================  ==============  ==============
+Result, worst of four seeds          Large           Small
+===================================  ==============  ==============
+ACLR improvement, one carrier        26.36 dB        26.52 dB
+NMSE, one carrier                    -49.94 dB       -48.76 dB
+ACLR improvement, two carriers       23.93 dB        not run
+NMSE, two carriers                   -43.63 dB       not run
+Alignment fraction residual          0.0138 sample   0.0085 sample
+Alignment gain residual              0.0020 dB       0.0015 dB
+Alignment phase residual             0.016 degree    0.009 degree
+Aligned-capture NMSE                 -44.05 dB       -44.04 dB
+Integer lag errors                   0               0
+===================================  ==============  ==============
