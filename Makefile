@@ -6,8 +6,9 @@
 SHELL       := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 
-BUILDS    := large small
-BUILD_DIR := build
+BUILDS     := large small
+DPD_BUILDS := dpd-large dpd-small
+BUILD_DIR  := build
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -18,13 +19,14 @@ export TMPDIR := /tmp
 
 need_tool = @command -v $(1) > /dev/null || { echo "error: $(1) is not installed" >&2; exit 1; }
 
-.PHONY: lint elab $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: lint elab $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) $(DPD_BUILDS:%=lint-%) \
+        $(DPD_BUILDS:%=elab-%)
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: $(BUILDS:%=lint-%)
+lint: $(BUILDS:%=lint-%) $(DPD_BUILDS:%=lint-%)
 
 $(BUILDS:%=lint-%): lint-%: rtl/kcf_%.f
 	$(call need_tool,$(VERILATOR))
@@ -32,11 +34,17 @@ $(BUILDS:%=lint-%): lint-%: rtl/kcf_%.f
 	$(VERILATOR) --lint-only -Wall --top-module kcf_top -f $<
 	$(SLANG) --quiet -Werror --top kcf_top -f $<
 
+$(DPD_BUILDS:%=lint-%): lint-dpd-%: rtl/kcf_dpd_%.f
+	$(call need_tool,$(VERILATOR))
+	$(call need_tool,$(SLANG))
+	$(VERILATOR) --lint-only -Wall --top-module kcf_dpd_top -f $<
+	$(SLANG) --quiet -Werror --top kcf_dpd_top -f $<
+
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
 
-elab: $(BUILDS:%=elab-%)
+elab: $(BUILDS:%=elab-%) $(DPD_BUILDS:%=elab-%)
 
 $(BUILDS:%=elab-%): elab-%: rtl/kcf_%.f scripts/elab.ys
 	$(call need_tool,$(YOSYS))
@@ -44,26 +52,35 @@ $(BUILDS:%=elab-%): elab-%: rtl/kcf_%.f scripts/elab.ys
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
 	  -p "read_slang --top kcf_top -f $<; script scripts/elab.ys"
 
+$(DPD_BUILDS:%=elab-%): elab-dpd-%: rtl/kcf_dpd_%.f scripts/elab.ys
+	$(call need_tool,$(YOSYS))
+	@mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/dpd-$*.log \
+	  -p "read_slang --top kcf_dpd_top -f $<; script scripts/elab.ys"
+
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 
-UNIT_DIRS := dv/unit/detect dv/unit/excess dv/unit/synth dv/unit/fair
+UNIT_DIRS     := dv/unit/detect dv/unit/excess dv/unit/synth dv/unit/fair
+DPD_UNIT_DIRS := dv/dpd/unit/env dv/dpd/unit/lut dv/dpd/unit/act dv/dpd/unit/obs \
+                 dv/dpd/unit/align
 
 include dv/tests.mk
+include dv/dpd/tests.mk
 
-.PHONY: unit model_check $(UNIT_DIRS:%=unit-%)
+.PHONY: unit model_check $(UNIT_DIRS:%=unit-%) $(DPD_UNIT_DIRS:%=unit-%)
 
-# Unit tests and the model's own tests first, then the top-level tests of
-# both builds
-test: unit model_check
+# Unit tests and the models' own tests first, then the top-level tests of
+# both builds of both blocks
+test: unit model_check dpd_test
 
-unit: $(UNIT_DIRS:%=unit-%)
+unit: $(UNIT_DIRS:%=unit-%) $(DPD_UNIT_DIRS:%=unit-%)
 
-model_check:
+model_check: dpd_model_check
 	$(MAKE) --no-print-directory -C dv/model check
 
-$(UNIT_DIRS:%=unit-%): unit-%:
+$(UNIT_DIRS:%=unit-%) $(DPD_UNIT_DIRS:%=unit-%): unit-%:
 	$(MAKE) --no-print-directory -C $* test_large test_small
 
 # -----------------------------------------------------------------------------

@@ -12,6 +12,8 @@ SYN_TOP      ?= kcf_top
 SYN_OUT      ?= $(BUILD_DIR)/syn$(if $(filter small,$(SYN_BUILD)),-small)
 SYN_UNIT_OUT ?= $(BUILD_DIR)/syn/units/$(SYN_BUILD)
 SYN_UNITS    := kcf_detect kcf_alloc kcf_excess kcf_cpg kcf_cancel kcf_ctrl kcf_regs
+SYN_DPD_OUT  ?= $(BUILD_DIR)/syn-dpd$(if $(filter small,$(SYN_BUILD)),-small)
+SYN_DPD_UNITS := kcf_dpd_env kcf_dpd_lut kcf_dpd_act kcf_dpd_obs kcf_dpd_align kcf_dpd_regs
 
 # The ABC target leaves room for the clock-to-output and setup time of a flop
 SYN_ABC_DELAY       ?= 1900
@@ -40,7 +42,7 @@ SYN_STD_LIBS    := $(SYN_STD_NAMES:%=$(SYN_LIB_DIR)/%.lib)
 SYN_MACRO_LIBS  := $(SYN_MACRO_NAMES:%=$(SYN_LIB_DIR)/%.lib)
 SYN_SECTIONS    := Run Setup "Worst paths" Stages Cells "End of report"
 
-.PHONY: synth synth-units $(SYN_UNITS:%=synth-unit-%)
+.PHONY: synth synth-units synth-dpd $(SYN_UNITS:%=synth-unit-%) $(SYN_DPD_UNITS:%=synth-unit-%)
 
 # -----------------------------------------------------------------------------
 # Liberty files
@@ -64,7 +66,7 @@ $(SYN_LIB_DIR)/%.lib:
 # Synthesis and timing
 # -----------------------------------------------------------------------------
 
-# $(1) is the top module and $(2) the output directory
+# $(1) is the top module, $(2) the output directory and $(3) the file list
 define syn_run
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,$(STA))
@@ -72,7 +74,7 @@ define syn_run
 	@mkdir -p $(2)
 	@rm -f $(2)/$(1).v $(2)/report.txt
 	SYN_TOP=$(1) \
-	SYN_FILE_LIST=rtl/kcf_$(SYN_BUILD).f \
+	SYN_FILE_LIST=$(3) \
 	SYN_NETLIST=$(2)/$(1).v \
 	SYN_STD_LIBS="$(SYN_STD_LIBS)" \
 	SYN_DFF_LIB=$(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -102,9 +104,19 @@ define syn_run
 endef
 
 synth: rtl/kcf_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
-	$(call syn_run,$(SYN_TOP),$(SYN_OUT))
+	$(call syn_run,$(SYN_TOP),$(SYN_OUT),rtl/kcf_$(SYN_BUILD).f)
 
 synth-units: $(SYN_UNITS:%=synth-unit-%)
 
 $(SYN_UNITS:%=synth-unit-%): synth-unit-%: rtl/kcf_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
-	$(call syn_run,$*,$(SYN_UNIT_OUT)/$*)
+	$(call syn_run,$*,$(SYN_UNIT_OUT)/$*,rtl/kcf_$(SYN_BUILD).f)
+
+# -----------------------------------------------------------------------------
+# DPD actuator
+# -----------------------------------------------------------------------------
+
+synth-dpd: rtl/kcf_dpd_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
+	$(call syn_run,kcf_dpd_top,$(SYN_DPD_OUT),rtl/kcf_dpd_$(SYN_BUILD).f)
+
+$(SYN_DPD_UNITS:%=synth-unit-%): synth-unit-%: rtl/kcf_dpd_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
+	$(call syn_run,$*,$(SYN_UNIT_OUT)/$*,rtl/kcf_dpd_$(SYN_BUILD).f)
