@@ -5,9 +5,10 @@
 # =============================================================================
 """Usage:
   mutants.py draw  [--count N]   draw the table once (refuses if it exists)
-  mutants.py draw  --add N [--kind data|control]
+  mutants.py draw  --add N [--kind data|control] [--block cfr|dpd]
                                  append N rows on lines not yet drawn
-  mutants.py run   [--ids 1,2]   apply each row to a copy and run its test
+  mutants.py run   [--ids 1,2] [--timeout S]
+                                 apply each row to a copy and run its test
   mutants.py copy  --ids 17 --out DIR
                                  write the mutated file of one row to DIR
 """
@@ -18,6 +19,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -56,7 +58,27 @@ UNIT_TEST = {
     "kcf_stats": "top_random",
     "kcf_top": "top_random",
     "kcf_axis_slice": "top_random",
+    "kcf_dpd_act": "unit_dpd_act",
+    "kcf_dpd_env": "unit_dpd_env",
+    "kcf_dpd_isqrt": "unit_dpd_env",
+    "kcf_dpd_lut": "unit_dpd_lut",
+    "kcf_dpd_align": "unit_dpd_align",
+    "kcf_dpd_align_post": "unit_dpd_align",
+    "kcf_dpd_corr": "unit_dpd_align",
+    "kcf_dpd_div": "unit_dpd_align",
+    "kcf_dpd_obs": "unit_dpd_obs",
+    "kcf_dpd_capture": "unit_dpd_obs",
+    "kcf_dpd_frac": "unit_dpd_obs",
+    "kcf_dpd_obs_gain": "unit_dpd_obs",
+    "kcf_dpd_regs": "dpd_register_map",
+    "kcf_dpd_stats": "dpd_statistics",
+    "kcf_dpd_top": "dpd_random_ops",
 }
+
+# The DPD actuator's units are drawn apart from the CFR's, and its tests run
+# through their own make fragment
+DPD_PREFIX = "kcf_dpd_"
+DPD_MUTANTS_MK = os.path.join("dv", "dpd", "mutants.mk")
 
 # Order in which the rows of a run are started
 START_ORDER = {
@@ -97,14 +119,22 @@ def unit_of(path):
     return None
 
 
-def candidate_lines():
+def block_of(unit):
+    return "dpd" if unit.startswith(DPD_PREFIX) else "cfr"
+
+
+def is_dpd_test(test):
+    return test.startswith(("dpd_", "unit_dpd_"))
+
+
+def candidate_lines(block="cfr"):
     rows = []
     rtl = os.path.join(ROOT, "rtl")
     for name in sorted(os.listdir(rtl)):
         if not name.endswith(".sv") or name.endswith("_pkg.sv"):
             continue
         unit = unit_of(name)
-        if unit is None:
+        if unit is None or block_of(unit) != block:
             continue
         in_assert = False
         with open(os.path.join(rtl, name)) as handle:
@@ -174,10 +204,10 @@ def write_row(out, number, row, kind):
                   new.strip(), UNIT_TEST[unit], "active", ""])
 
 
-def draw(count):
+def draw(count, block):
     if os.path.exists(TABLE):
         sys.exit("mutants.py: the table exists; later draws only add rows")
-    rows = candidate_lines()
+    rows = candidate_lines(block)
     keys = {"control": [], "data": []}
     for index, row in enumerate(rows):
         keys[row[3]].append(str(index))
@@ -193,12 +223,12 @@ def draw(count):
             write_row(out, number, row, row[3])
 
 
-def draw_more(count, kind):
+def draw_more(count, kind, block):
     # A line already drawn is known by its file and text, because its number
     # can move while the RTL is edited
     table = read_table()
     taken = {(row["file"], row["old"]) for row in table}
-    rows = candidate_lines()
+    rows = candidate_lines(block)
     keys = [str(index) for index, row in enumerate(rows)
             if row[3] == kind and
             ("rtl/" + row[0], row[2].strip()) not in taken]
@@ -228,31 +258,59 @@ def apply(row, tree):
     return True
 
 
-def run_one(row):
+def copy_ignore(directory, names):
+    # Build folders of the tree, including the top-level build-* folders
+    skipped = {name for name in names if name in ("build", ".git")}
+    if os.path.abspath(directory) == ROOT:
+        skipped |= {name for name in names if name.startswith("build-")}
+    return skipped
+
+
+def run_one(row, timeout=None):
     work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(ROOT, work, ignore=copy_ignore)
     if not apply(row, work):
         shutil.rmtree(work, ignore_errors=True)
         return "line-gone"
     # The copy reads the test cases of the tree, which no row changes, so its
     # compile commands match the tree's and ccache can reuse their objects
     cases = os.path.join(ROOT, "dv", "tests", "cases")
-    proc = subprocess.run(["make", "-C", work, "mutant_test",
-                           "MUTANT_TEST=" + row["test"],
-                           "TB_CASES_DIR=" + cases],
-                          capture_output=True, text=True)
-    output = proc.stdout + proc.stderr
+    command = ["make", "-C", work, "mutant_test"]
+    if is_dpd_test(row["test"]):
+        command = ["make", "-C", work, "-f", DPD_MUTANTS_MK, "dpd_mutant_test"]
+    proc = subprocess.Popen(command + ["MUTANT_TEST=" + row["test"],
+                                       "TB_CASES_DIR=" + cases],
+                            stdout=subprocess.PIPE, stderr=subprocess.PIPE,
+                            text=True, start_new_session=True)
+    timed_out = False
+    try:
+        stdout, stderr = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        stdout, stderr = proc.communicate()
+        timed_out = True
+    output = stdout + stderr
     with open(work + ".log", "w") as handle:
         handle.write(output)
     shutil.rmtree(work, ignore_errors=True)
-    # A fault that stops Verilator or the compiler is no kill
-    if re.search(r"%Error-|Exiting due to|\berror: ", output):
+    # A fault that stops Verilator or the compiler is no kill, and neither is
+    # a wall-clock time-out or a test name that no make target knows
+    if timed_out:
+        return "timeout"
+    if "unknown mutant test" in output:
+        return "no-test"
+    # The DPD unit testbenches print their own lower-case error lines, so
+    # only a compiler's file:line: error counts there
+    build_error = r"%Error-|Exiting due to|\berror: "
+    if is_dpd_test(row["test"]):
+        build_error = r"%Error-|Exiting due to|^\S+:\d+:(\d+:)? (fatal )?error: "
+    if re.search(build_error, output, re.MULTILINE):
         return "build-error"
     return "killed" if proc.returncode != 0 else "survived"
 
 
-def run(ids, jobs):
+def run(ids, jobs, timeout=None):
     table = read_table()
     if ids:
         rows = [row for row in table if row["id"] in ids]
@@ -265,7 +323,7 @@ def run(ids, jobs):
     start = sorted(rows, key=lambda row: START_ORDER.get(row["test"],
                                                          len(START_ORDER)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_one, row): row for row in start}
+        futures = {pool.submit(run_one, row, timeout): row for row in start}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             results[row["id"]] = future.result()
@@ -280,10 +338,14 @@ def run(ids, jobs):
     survived = [r["id"] for r in rows if results[r["id"]] == "survived"]
     broken = [r["id"] for r in rows
               if results[r["id"]] in ("build-error", "line-gone")]
+    stopped = [r["id"] for r in rows
+               if results[r["id"]] in ("timeout", "no-test")]
     failed = [r["id"] for r in rows if r["status"] == "active" and
               results[r["id"]] != "killed"]
     print("mutants: %d killed, %d survived, %d did not build or lost their line"
           % (len(killed), len(survived), len(broken)))
+    if stopped:
+        print("timed out or without a known test: " + " ".join(stopped))
     for state in STATES[1:]:
         left = [r["id"] for r in table
                 if r["status"] == state and r not in rows]
@@ -315,18 +377,22 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", type=int, default=0)
     parser.add_argument("--kind", choices=["control", "data"], default="data")
+    parser.add_argument("--block", choices=["cfr", "dpd"], default="cfr")
+    parser.add_argument("--timeout", type=float, default=3600.0,
+                        help="wall-clock limit of one row, seconds")
     parser.add_argument("--ids", default="")
     parser.add_argument("--jobs", type=int, default=max(2, os.cpu_count() // 2))
     parser.add_argument("--out", default="")
     args = parser.parse_args()
     if args.command == "draw" and args.add:
-        draw_more(args.add, args.kind)
+        draw_more(args.add, args.kind, args.block)
     elif args.command == "draw":
-        draw(args.count)
+        draw(args.count, args.block)
     elif args.command == "copy":
         copy_file(args.ids, args.out)
     else:
-        sys.exit(run([i for i in args.ids.split(",") if i], args.jobs))
+        sys.exit(run([i for i in args.ids.split(",") if i], args.jobs,
+                     args.timeout))
 
 
 if __name__ == "__main__":
