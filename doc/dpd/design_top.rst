@@ -147,3 +147,21 @@ synchronized reset. The top gates ``s_axis_tready``, ``m_axis_tvalid``,
 ``pready`` and ``irq`` with it, so they are low while reset is asserted and
 for two clock edges after its release, regardless of the state of the slices
 and registers in that time.
+
+*********
+Synthesis
+*********
+
+The whole block was synthesized for ASAP7 at the slow corner with
+``make synth-dpd`` (``SYN_BUILD=small`` for the small build). The results are
+given in the table below. The capture RAMs map to macros. The worst path of
+the large build lies in the alignment unit and that of the small build in
+the branch multipliers of ``kcf_dpd_act``.
+
+=======  ========  ==========  ==========  ======================
+Build    Cells     Area (um2)  Macros      Worst setup slack (ps)
+                               (um2)
+=======  ========  ==========  ==========  ======================
+Large    668142    112094.2    16580.1     526.8
+Small    350238    67418.8     16304.9     568.1
+=======  ========  ==========  ==========  ======================
