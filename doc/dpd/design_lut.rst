@@ -73,8 +73,10 @@ settings word (enable, data delay, envelope delay), reset to zero.
 A table read over APB is served from a copy of both banks in a
 ``kcf_ram_1p`` of 18-bit words, written together with the flops. The word of
 branch b, entry k and component c of bank n is at address
-((n B + b) 65 + k) 2 + c. A read through the flops would need a multiplexer
-over all table bits, which costs more than the RAM.
+((n B + b) 65 + k) 2 + c. The copy holds 3120 words in the large build and
+2080 in the small build, which synthesis maps to 13 and 9 macros of 256 x 32
+bits. A read through the flops would need a multiplexer over all table bits,
+which costs more than the RAM.
 
 ********
 Requests
