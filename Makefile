@@ -96,6 +96,7 @@ include dv/gate/gate.mk
 # -----------------------------------------------------------------------------
 
 include dv/formal/formal.mk
+include dv/dpd/formal/formal.mk
 include dv/coverage.mk
 
 # -----------------------------------------------------------------------------

@@ -253,22 +253,23 @@ into the envelope tap, and its table values, delays and enables all come from
 that bank. No output sample mixes two banks.
 
 A write of 1 to CMD.SWAP makes the shadow bank the bank in force for every beat
-that reaches the envelope tap at a step in a later cycle than the first access cycle of the write. The
-old bank becomes the shadow when no beat tagged with it remains in the
-pipeline, which is at the 13th step after the write (N - 11). From the write
-until that step the swap is pending: STATUS.SWAP_PENDING reads 1 from the
-cycle after the first access cycle of the write to the cycle of the 13th step, inclusive, and reads 0
-from the next cycle. While it reads 1, a write to a branch setting or a table
-entry and another swap return ``pslverr`` and change nothing. Reads of the
-shadow bank are allowed while a swap is pending, and they return the old bank
-in force.
+that reaches the envelope tap at a step in a later cycle than the first access
+cycle of the write. The old bank becomes the shadow when no beat tagged with it
+remains in the pipeline, which is at the 13th step (N - 11) in the cycles after
+that access cycle. A step in the access cycle itself is not counted, because
+the beat that it moves into the envelope tap still takes the old bank. Until
+that step the swap is pending: STATUS.SWAP_PENDING reads 1 from the cycle after
+the access cycle to the cycle of the 13th step, inclusive, and reads 0 from the
+next cycle. While it reads 1, a write to a branch setting or a table entry and
+another swap return ``pslverr`` and change nothing. Reads of the shadow bank
+are allowed while a swap is pending, and they return the old bank in force.
 
 The block keeps a written bit for each component of each entry of each branch
 and bank. A write to a table entry sets the bit of that component. A swap is
 refused when an enabled branch of the shadow bank has an entry with a clear
-written bit. A refused swap returns ``pslverr``, sets STATUS.SWAP_REFUSED and the ERROR
-interrupt status bit, and changes nothing else. STATUS.SWAP_REFUSED clears
-with the next accepted swap.
+written bit. A refused swap returns ``pslverr``, sets STATUS.SWAP_REFUSED and
+the ERROR interrupt status bit, and changes nothing else. STATUS.SWAP_REFUSED
+clears with the next accepted swap.
 
 Meeting requests
 ================
