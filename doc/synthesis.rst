@@ -535,13 +535,27 @@ the clock or the checks.
 Constraints
 ===========
 
-The layout constraints have the values of the synthesis constraints: a
-2034 ps clock, input delays of 500 ps (max) and 50 ps (min), output delays of
-500 ps (max) and -20 ps (min), the same driving cell and the same load. The
-clock is propagated after clock tree synthesis. The flow buffers the reset
-net, so the recovery and removal checks of the reset are timed and the layout
-constraints hold no timing exception. As in synthesis, the ports of a unit get
-the delays of the block ports.
+The layout constraints have the values of the synthesis constraints, a
+2034 ps clock, a maximum input delay of 500 ps, output delays of 500 ps (max)
+and -20 ps (min), the same driving cell and the same load, with one
+difference in the minimum input delay. The clock is propagated after clock
+tree synthesis. The flow buffers the reset net, so the recovery and removal
+checks of the reset are timed and the layout constraints hold no timing
+exception. As in synthesis, the ports of a unit get the delays of the block
+ports.
+
+A unit run times its inputs from the ideal clock edge, while its capturing
+flops see the clock after the insertion delay of the routed tree. In the
+block, the flops that launch these inputs sit on the same tree. The minimum
+input delay is therefore 50 ps plus the launching clock's insertion delay and
+a flop's clock-to-output time, 173.0 ps in all. The two figures, 85.6 ps and
+37.4 ps, are the smallest of the BC corner in the routed run of
+``kcf_detect_back``, as ``make pnr-latency-kcf_detect_back`` reports them in
+``6_latency.rpt``. At the WC corner the same run has 154.4 ps and 85.3 ps, so
+the input hold checks of both corners are stricter than the block's own. The
+change makes only the input hold checks less strict than the constraints
+before it (a minimum input delay of 50 ps). The runs in the results table
+name the constraints they used.
 
 Sign-off
 ========

@@ -211,8 +211,9 @@ Arming
 An arm command in cycle a puts the unit into state Armed from cycle a + 1,
 whatever state it was in. It clears the valid and aborted flags and any
 remembered trigger, takes the settings, and restarts the fill count. A capture
-that runs in cycle a is stopped with no ``done`` or ``aborting`` pulse, and it
-is counted nowhere. An arm while armed restarts the wait.
+that runs in cycle a is stopped with no ``done`` or ``aborting`` pulse and is
+counted nowhere. The capture RAMs then hold an unspecified mix of its words
+and older ones. An arm while armed restarts the wait.
 
 The fill count F is the number of tap samples that have moved in the cycles
 after cycle a and before the current cycle. A trigger can start a capture only

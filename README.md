@@ -8,7 +8,13 @@ cancellation pulse. The pulse is the weighted sum of per-carrier band-limited
 prototypes, so the clipping noise falls inside the carriers, and the weights
 set each carrier's share of that noise.
 
-This is release 1.0. Every feature of the requirements is built, two of them
+The repository also holds the Kohima DPD actuator, a generalized
+memory-polynomial predistorter with observation capture and alignment that
+follows the CFR block in the transmit chain. Each block builds and tests
+alone, and the two share only the RAM, reset and stream-slice wrappers. The
+DPD actuator is described in its own section below.
+
+The CFR block is at release 1.0. Every feature of the requirements is built, two of them
 in a form that differs from the wording of the requirements, and every target
 is listed below beside its measured figure and the make target that measured
 it. The targets that are missed and the sign-off runs that did not finish are
@@ -78,11 +84,11 @@ small build defines `KCF_BUILD_SMALL` (file lists `rtl/kcf_large.f` and
 
 | Folder  | Content                                                          |
 |---------|------------------------------------------------------------------|
-| rtl/    | RTL and the file lists of the two builds                         |
-| dv/     | Models, top-level and unit testbenches, formal, gate-level       |
-| doc/    | Interface specification, design, verification plan, review      |
+| rtl/    | RTL and the file lists of the two builds of each block (`kcf_*.f`, `kcf_dpd_*.f`) |
+| dv/     | Models, top-level and unit testbenches, formal, gate-level; the DPD block's in `dv/dpd/` |
+| doc/    | Interface specification, design, verification plan, review; the DPD block's in `doc/dpd/` |
 | syn/    | ASAP7 synthesis, timing and layout scripts                       |
-| sw/     | C register header                                                |
+| sw/     | C register headers (`kcf_regs.h`, `kcf_dpd_regs.h`)              |
 | scripts/| Constant-table generators, mutant script, layout report reader   |
 
 ## Test command
@@ -91,10 +97,12 @@ small build defines `KCF_BUILD_SMALL` (file lists `rtl/kcf_large.f` and
 make lint elab test
 ```
 
-`make test` runs the model's own tests, the unit tests and the top-level
-tests of both builds. `.ci/run` runs the same checks together with
-`make formal`, `make coverage`, `make mutants` and `make mutants-eqy`, all
-side by side. The proofs and equivalence runs start at once, the proofs at
+`make lint` and `make elab` check both builds of both blocks. `make test`
+runs the models' own tests, the unit tests and the top-level tests of both
+builds of both blocks (the DPD block's alone: `make dpd_test`). `.ci/run` runs
+the same checks together with `make formal`, `make dpd_formal`,
+`make coverage`, `make dpd-coverage`, `make mutants` and `make mutants-eqy`,
+all side by side. The proofs and equivalence runs start at once, the proofs at
 normal priority because their runs have time-outs. The unit and model tests
 run beside the testbench builds, and the top-level tests follow the builds.
 The mutant copies start once the testbenches are built, so that ccache serves
@@ -120,6 +128,11 @@ gate-level targets need Icarus Verilog 13.
 | `make papr_seeds` | PAPR of the model alone on 16 held-out seeds, both builds |
 | `make sweep` | 23 top-level tests on ten further seeds in both builds |
 | `make papr_study` | Causes of the PAPR residual, model alone |
+| `make evm_study`, `make evm_loop` | Per-carrier EVM estimators against the measured EVM, and the band estimate driving the weight loop, model alone |
+| `make pnr-latency-<run>` | Clock insertion delay and clock-to-output of a routed layout run |
+| `make synth-dpd`, `make synth-dpd SYN_BUILD=small` | Yosys and OpenSTA on the whole DPD actuator, slow corner, before placement |
+| `make synth-unit-kcf_dpd_<unit>` | The same on one DPD unit |
+| `make dpd_loop_seeds` | DPD closed-loop and alignment tests on four held-out seeds, both builds |
 
 ## Measured results
 
@@ -220,6 +233,130 @@ Verification figures, each from the make target named:
 | Netlist of the small build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c | `make gate-x` |
 | Netlist of the large build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c | `make gate-x-large` |
 | Top-level test on the netlist of the small build | smoke_short passes, with 1,040 output beats bit-exact with the reference model over 3,493 cycles, on the netlist of commit 91c512c | `make gate-sim` |
+
+## DPD actuator
+
+The repository also holds the Kohima DPD actuator, the first companion block.
+It is usable alone: it needs no unit of the CFR block, only the shared RAM,
+reset and slice wrappers, which depend on no block's package. It sits between
+the CFR block and the DAC and predistorts the composite signal with a
+generalized memory polynomial in look-up-table form,
+y(n) = sum over enabled branches b of x(n - l_b) F_b(|x(n - e_b)|). It also
+captures the transmitted and the observed PA output signals side by side and
+aligns them in delay, gain and phase, so that software can estimate new
+tables from the captures. The specification is in `doc/dpd/`, starting with
+Kohima DPD Actuator Interface Specification.
+
+### DPD block diagram
+
+```text
+                  +-----------------------------------------------------+
+ s_axis -> [slice]-> kcf_dpd_env -> kcf_dpd_lut -> kcf_dpd_act -> [slice] -> m_axis
+                  |  amplitude,    two banks of    delay line,       |
+                  |  envelope tap  tables, swap,   products, sum,    |
+                  |  and tags      interpolation   rounding, bypass  |
+                  +----------------------------------|---------------+
+                                      input or output tap
+                                                     v
+ s_orx ------------------------------------> kcf_dpd_obs  <-- trigger
+                                  delay, fractional filter, gain,
+                                  triggers, two capture RAMs
+                                                     |
+                                              kcf_dpd_align
+                                  correlation, lag, gain, write-back
+                                                     |
+ APB   <-->          kcf_dpd_regs (registers, tables, captures, statistics) --> irq
+```
+
+### DPD features
+
+- Transmit I/Q in and out on AXI4-Stream with TUSER passed through, one beat
+  per cycle, a fixed latency of 24 beats in both builds, a pipeline that
+  stalls as a whole, zero history before the first beat after reset, and
+  bypass with the same latency.
+- Amplitude of every sample by a pipelined integer square root, exact to
+  below one LSB of 16 bits, saturated above full scale.
+- Up to 12 branches, each with a data delay and an envelope delay of 0 to 7
+  samples and a table of 65 complex Q2.16 entries, linear interpolation
+  between two entries read in one cycle, one complex product per branch and
+  lane, one rounding and saturation with a count.
+- Two banks of tables and branch settings with a bank tag on every beat, a
+  pending swap, written bits per entry and a refused swap.
+- Capture of 4096 samples of the transmit tap (actuator input or output) and
+  of the observation stream, with an integer delay of 0 to 1023 samples, a
+  64-phase fractional delay filter, a complex observation gain, one-shot
+  arming, four trigger sources and an abort when either stream stops.
+- Alignment over up to 512 lags on a 1024-sample segment with four complex
+  multipliers, full-length sums at the peak and its neighbours, a lag to
+  1/64 sample, the complex gain and a normalized peak metric, and an optional
+  write-back that composes the residuals with the settings.
+- APB4 registers with the shadow bank's settings and tables, capture and
+  alignment settings and results, a window onto both captures, statistics
+  and a maskable interrupt.
+
+### DPD builds
+
+The large build is the default, and the small build defines
+`KCF_DPD_BUILD_SMALL` (file lists `rtl/kcf_dpd_large.f` and
+`rtl/kcf_dpd_small.f`).
+
+| Parameter                | Large       | Small       |
+|--------------------------|-------------|-------------|
+| Samples per beat         | 2           | 1           |
+| Sample rate              | 983.04 Msps | 491.52 Msps |
+| Clock                    | 491.52 MHz  | 491.52 MHz  |
+| Branches                 | 12          | 8           |
+| Capture length           | 4096 samples per stream | 4096 samples per stream |
+| Latency                  | 24 beats    | 24 beats    |
+
+### DPD measured results
+
+Every figure below was measured by the make target named beside it. The
+transmit signals are OFDM carriers with random 256QAM symbols. The closed-loop
+tests drive a PA model with memory (orders 1 to 7 over the present and three
+past samples, 1.5 dB of compression at the 1e-4 peak of the input) and an
+observation path with a fractional delay, a gain, a phase and noise 45 dB
+below the signal, and adapt the tables as software would (least squares on
+the block's own aligned captures, tables written over APB and a swap). Test
+seeds are fixed, and the held-out seeds of `make dpd_loop_seeds` (7101, 7202,
+7303, 7404) took no part in choosing the PA, the path or the adaptation.
+
+| Measure (target) | Large | Small | Make target and test |
+|---|---|---|---|
+| Throughput and latency (one beat per cycle, fixed latency) | 1 beat per cycle, every beat N + 2 = 26 cycles after it was accepted | same | `make dpd_test`, throughput; latency checked in every test |
+| Output error against the double-precision evaluation of the same tables (at least 70 dB below signal) | 85.0 dB | 85.0 dB | `make dpd_test`, accuracy |
+| Bit-exact output, capture words and alignment results against the model | every test | every test | `make dpd_test` |
+| Alignment, integer lag exact over delays 0 to 1000, worst fraction error (1/32 sample), gain error (0.05 dB), phase error (0.5 degree), runs per range (2) | exact, 0.0127 sample, 0.0019 dB, 0.002 degree, 2 | exact, 0.0092 sample, 0.0013 dB, 0.003 degree, 2 | `make dpd_test`, align_accuracy |
+| Aligned-capture NMSE (-40 dB or lower) | -44.3 dB | -44.0 dB | `make dpd_test`, align_accuracy |
+| Closed loop, one 100 MHz carrier, five rounds: ACLR improvement (15 dB) and NMSE (-35 dB) | 34.2 dB, -55.4 dB | 20.9 dB, -54.0 dB | `make dpd_test`, loop_one_carrier |
+| Closed loop, two 100 MHz carriers over 200 MHz: ACLR improvement and NMSE | 29.5 dB, -50.5 dB | not in the small build | `make dpd_test`, loop_two_carriers |
+| Held-out seeds, worst of four: ACLR improvement one carrier, two carriers; NMSE | 26.4 dB, 23.9 dB; -43.6 dB or lower | 26.5 dB; -43.6 dB or lower | `make dpd_loop_seeds` |
+| Held-out seeds, alignment: worst fraction, gain and phase error, aligned NMSE | 0.0138 sample, 0.0020 dB, 0.016 degree, -44.0 dB, every lag exact | same set | `make dpd_loop_seeds`, align_accuracy |
+| Alignment run time for 512 lags | 136,286 cycles (0.277 ms) | 140,776 cycles (0.286 ms) | `make dpd_test`, align_run_time |
+
+Synthesis in ASAP7 (RVT, slow corner, before placement, 2.034 ns) gives the
+figures of the table below, each on the RTL of this commit.
+
+| Run | Cells | Area | Worst setup slack | Make target |
+|---|---|---|---|---|
+| Large build, whole DPD | 668,142 | 112,094 um2 | +526.8 ps | `make synth-dpd` |
+| Small build, whole DPD | 350,238 | 67,419 um2 | +568.1 ps | `make synth-dpd SYN_BUILD=small` |
+| kcf_dpd_env, large / small | 14,570 / 7,446 | 1,922 / 932 um2 | +481.2 / +472.9 ps | `make synth-unit-kcf_dpd_env` |
+| kcf_dpd_lut, large / small | 353,268 / 185,413 | 58,452 / 32,462 um2 | +687.2 / +761.2 ps | `make synth-unit-kcf_dpd_lut` |
+| kcf_dpd_act, large / small | 175,958 / 60,187 | 23,145 / 7,936 um2 | +546.4 / +609.1 ps | `make synth-unit-kcf_dpd_act` |
+| kcf_dpd_obs, large / small | 65,435 / 35,449 | 20,657 / 17,796 um2 | +436.2 / +507.9 ps | `make synth-unit-kcf_dpd_obs` |
+| kcf_dpd_align, large / small | 54,747 / 59,766 | 7,295 / 7,962 um2 | +509.3 / +513.5 ps | `make synth-unit-kcf_dpd_align` |
+| kcf_dpd_regs, large / small | 2,480 / 2,337 | 355 / 340 um2 | +659.4 / +667.3 ps | `make synth-unit-kcf_dpd_regs` |
+
+Verification of the DPD block, each from the make target named:
+
+| Check | Result | Make target |
+|---|---|---|
+| Lint and elaboration, both builds | no warning, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
+| Model tests | 39 cases pass | `make test` (`dpd_model_check`) |
+| Unit tests (amplitude, tables and interpolation, products and sum, capture, alignment) | all pass in both builds | `make test` (`unit`) |
+| Top-level tests, both builds | 35 tests in the large build and 34 in the small pass, none known to fail | `make dpd_test` |
+| Formal proof of the bank rule on the table unit (no output mixes two banks, no shadow write reaches a bank in use), 1 and 2 lanes | 2 proofs complete by k-induction (unbounded), 1 cover run | `make dpd_formal` |
 
 ## Known issues
 
