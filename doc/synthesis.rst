@@ -595,42 +595,41 @@ kcf_window          kcf_ctrl    submodule  bdce009  1,558   184     51%   691.5 
 kcf_excess_mul      kcf_excess  submodule  82491f8  4,405   559     41%   333.5     17.6     986.5     31.0     0         0
 kcf_excess_recip    kcf_excess  submodule  ee55851  9,126   1,201   41%   508.5     35.7     1234.2    40.1     0         0
 kcf_excess_rsqrt    kcf_excess  submodule  ee55851  12,199  1,590   41%   430.0     38.6     1240.1    31.6     0         0
+kcf_excess_front    kcf_excess  shell      ab725fe  21,758  2,737   43%   425.1     36.6     911.9     33.1     0         0
+kcf_detect_back     kcf_detect  shell      ab725fe  17,257  2,392   47%   508.9     81.5     1085.6    36.7     0         0
 ==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
 
 Every run in the table passes, with every net routed, no DRC violation and
-positive setup and hold slack at both corners.
+positive setup and hold slack at both corners. Every run in the table used the
+earlier minimum input delay of 50 ps, which is stricter on input hold than the
+present constraints, so each result holds under them. Commit ab725fe differs
+from 91c512c only in the split of the weight loop.
 
 Open runs
 =========
 
-The runs in the table below did not finish. They are the second attempt at
-the layout of the block. The slack given for a run stopped in detailed routing
-is the flow's estimate after global routing at the WC corner.
+The runs in the table below have not finished. The slack given for a run
+stopped in detailed routing is the flow's estimate after global routing at the
+WC corner.
 
 ===================  ========================================================================
 Run                  State
 ===================  ========================================================================
-kcf_alloc            Stopped in clock tree synthesis. Hold repair found 584 endpoints
-                     with hold violations, the worst at -96.8 ps, and reached the flow's
-                     limit of hold buffers (20% of the cells) after 1,251 buffers. A run
-                     on the RTL before the secondary-peak rules (commit 0555528, 6,536
-                     cells) passed every check, with setup and hold slack of 608.3 and
-                     13.5 ps at WC and 831.7 and 24.4 ps at BC.
-kcf_synth            Stopped in clock tree synthesis in the same way. Hold repair found
-                     1,498 endpoints with hold violations, the worst at -253.5 ps on a
-                     reset pin, and reached the limit after 5,295 buffers (24,500 cells
-                     from synthesis).
+kcf_alloc            A run with the earlier minimum input delay stopped in clock tree
+                     synthesis, where hold repair found 584 endpoints with hold
+                     violations, the worst at -96.8 ps, and reached the flow's limit of
+                     hold buffers (20% of the cells). With the present constraints, hold
+                     repair in clock tree synthesis found 17 endpoints and inserted 1
+                     buffer, and the run had not finished routing for this commit.
+kcf_synth            A run with the earlier minimum input delay stopped in the same way,
+                     with 1,498 endpoints, the worst at -253.5 ps on a reset pin. With
+                     the present constraints, hold repair found 484 endpoints and
+                     inserted 387 buffers, and the run had not finished routing for this
+                     commit.
 kcf_regs             Stopped in the first iteration of detailed routing after 27 minutes,
                      to give its memory to the other runs. After global routing: 26,487
                      cells, setup slack 388.6 ps, hold slack 39.1 ps.
-kcf_detect_back      Stopped in detailed routing, with violations still open, when the
-                     runs were stopped for this release. After global routing: 12,717
-                     cells from synthesis, setup slack 480.3 ps, hold slack 36.6 ps.
-kcf_excess_front     Killed in detailed routing, with violations still open, when the
-                     machine ran out of memory. After global routing: 20,204 cells from
-                     synthesis, setup slack 369.6 ps, hold slack 33.2 ps.
-kcf_detect_guard     Stopped in global placement, to give its cores to the runs closer to
-                     the end.
+kcf_detect_guard     Stopped in global placement, to give its cores to other runs.
 kcf_excess_back      Stopped in global placement for the same reason.
 kcf_fair_shell       Not started.
 kcf_fair_loop        Not started.
@@ -638,14 +637,7 @@ kcf_detect_front     Not started.
 kcf_detect_halfband  Not started.
 ===================  ========================================================================
 
-The hold failures of ``kcf_alloc`` and ``kcf_synth`` are input paths. The
-minimum input delay of 50 ps is counted from the ideal clock edge, while the
-capturing flops see the clock after the insertion delay of the routed clock
-tree, so every input that feeds a flop through little logic misses hold by
-about that insertion delay. In the block, the launching flops of the
-neighbouring unit sit on the same tree, so these paths are an artifact of
-running a unit alone. The constraints were left as they are, because the fix
-(minimum input delays that include the insertion delay of the launching
-clock) would change the constraints under which the other runs passed. No
-setup failure has been found in layout. ``make pnr`` as a whole has not
-passed.
+The hold failures of the earlier ``kcf_alloc`` and ``kcf_synth`` runs were
+input paths, which the present minimum input delay (section Constraints)
+times as they are in the block. No setup failure has been found in layout.
+``make pnr`` as a whole has not passed.

@@ -211,11 +211,18 @@ printed by `make pnr-report`, with slack in ps.
 | kcf_excess_mul | kcf_excess | submodule | 4,405 | 559 um2 | 41% | 333.5 | 17.6 | 986.5 | 31.0 | 0 |
 | kcf_excess_recip | kcf_excess | submodule | 9,126 | 1,201 um2 | 41% | 508.5 | 35.7 | 1234.2 | 40.1 | 0 |
 | kcf_excess_rsqrt | kcf_excess | submodule | 12,199 | 1,590 um2 | 41% | 430.0 | 38.6 | 1240.1 | 31.6 | 0 |
+| kcf_excess_front | kcf_excess | shell | 21,758 | 2,737 um2 | 43% | 425.1 | 36.6 | 911.9 | 33.1 | 0 |
+| kcf_detect_back | kcf_detect | shell | 17,257 | 2,392 um2 | 47% | 508.9 | 81.5 | 1085.6 | 36.7 | 0 |
 
-Every run read RTL identical to commit 91c512c. Every run in the table passes,
-with every net routed, no DRC violation and positive setup and hold slack at
-both corners. The runs that did not finish are listed under Known issues, so
-`make pnr` as a whole has not passed.
+The first nine runs read RTL identical to commit 91c512c, and kcf_excess_front
+and kcf_detect_back read commit ab725fe, whose RTL differs from it only in the
+split of the weight loop. Every run in the table used the earlier minimum
+input delay of 50 ps, which is stricter on input hold than the constraints of
+this commit (Kohima-CFR Synthesis, Timing and Layout, section Constraints), so
+each result holds under them. Every run in the table passes, with every net
+routed, no DRC violation and positive setup and hold slack at both corners.
+The runs that did not finish are listed under Known issues, so `make pnr` as a
+whole has not passed.
 
 Verification figures, each from the make target named:
 
@@ -369,13 +376,16 @@ the model, an assertion or a stop.
 
 | Item | Reason |
 |---|---|
-| EVM estimate with carriers of unequal power | In the four-carrier set of the fairness test the estimate lies 0.96 dB (large) and 0.56 dB (small) from the measured EVM, against 0.5 dB, because the split of the injected energy by w^2 E does not follow where the clipping noise lands on carriers of unequal power. Three definitions of the estimate were tried. fair_estimate meets the target. |
+| EVM estimate with carriers of unequal power | In the four-carrier set of the fairness test the estimate lies 0.96 dB (large) and 0.56 dB (small) from the measured EVM, against 0.5 dB, because the split of the injected energy by w^2 E does not follow where the clipping noise lands on carriers of unequal power. Three definitions of the estimate were tried. fair_estimate meets the target. A fourth, the share of the injected difference that lands in each carrier's band by a 256-point short-time spectrum, was chosen on the model (within 0.30 dB on the test seeds and 0.27 dB on held-out seeds, `make evm_study`) and its plan was reviewed (Design Review, section Band estimate of the EVM), but it is not yet built in the RTL. |
 | PAPR of the small build on mixed widths and at the band edges | With channels of 20 to 100 MHz across the band the 1e-4 point is 7.38 dB with one dropped peak, and with two channels at the band edges 7.48 dB, against 7.3 dB. A double-precision run with the exact peak height still gave 7.32 dB for the edge pair, so two iterations of six generators with 2x detection do not reach these sets. The large build meets both. |
 | Dropped peaks in the small build | The no-drop condition holds on the test seeds of papr and papr_full, but on the 16 held-out seeds of `make papr_seeds` 3 band-filling runs, 3 mixed-width runs and 1 band-edge run drop a peak, because the small build has six generators per iteration and a guard of 64. |
-| Fairness spread after a swap on further seeds | On 4 of the 10 seeds of `make sweep` the large build reaches an EVM/budget spread of 1.163 to 1.177 in one window after the swap in fair_swap, against 1.15. The model alone gives the same figures, so the weight loop, not the RTL, misses the target there. The small build stays within 1.126. |
+| Fairness spread after a swap on further seeds | On 4 of the 10 seeds of `make sweep` the large build reaches an EVM/budget spread of 1.163 to 1.177 in one window after the swap in fair_swap, against 1.15. The model alone gives the same figures, so the weight loop, not the RTL, misses the target there. The small build stays within 1.126. With the band estimate of the item above driving the controller, the model alone gives at most 1.114 (large) and 1.079 (small) on these seeds (`make evm_loop`), but that estimator is not yet built in the RTL. |
 | Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output and splits it by w_k^2 E_k. For pulses that do not overlap this is the same sum, and it also counts overlapping pulses and output saturation. It was chosen because it is the only one of three definitions that gets the total right (Design Review, section Injected-energy estimate). |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
-| Layout of kcf_alloc and kcf_synth | Both runs stop in clock tree synthesis, where hold repair reaches the flow's limit of hold buffers (20% of the cells). The failing paths run from input ports to flops through little logic: the minimum input delay of 50 ps is counted from the ideal clock edge, while the capturing flops see the clock after the insertion delay of the routed tree, so these inputs miss hold by up to 97 ps (kcf_alloc) and 254 ps (kcf_synth). In the block the launching flops sit on the same tree. The fix is a minimum input delay that includes the insertion delay of the launching clock, which was not applied because it would change the constraints under which the other runs passed. kcf_alloc passed every check on the RTL before the secondary-peak rules. |
-| Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_detect_back was stopped and kcf_excess_front killed by the machine running out of memory in detailed routing, both with positive setup and hold slack after global routing, kcf_detect_guard and kcf_excess_back were stopped in global placement, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband were not started, when the layout runs were stopped for this release. Runs of about 20,000 cells took 40 to 70 minutes each, four at a time. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. |
+| Layout of kcf_alloc and kcf_synth | With the minimum input delay that counts the launching clock, both runs pass clock tree synthesis (kcf_alloc with 1 hold buffer for 17 endpoints, kcf_synth with 387 for 484, where the earlier constraints reached the flow's limit), but neither had finished routing for this commit. |
+| Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_detect_guard and kcf_excess_back were stopped in global placement, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband have not been started. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. Runs go two at a time, because a run of 20,000 cells takes up to a third of the machine's memory in detailed routing and about two hours. |
 | Layout coverage | The three narrower multipliers of kcf_excess, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
 | Gate-level simulation | One shortened smoke test (smoke_short, 3,493 cycles) and the reset checks ran on the netlists. No other test, and no simulation with back-annotated delays, ran on a netlist. |
+| DPD layout and gate level | No DPD unit has been laid out, and no DPD netlist has been simulated. kcf_dpd_lut holds its tables in flops as the architecture gives them (353,268 cells in the large build), and kcf_dpd_act has 175,958 cells, so both need splitting for layout. |
+| DPD alignment phase for carriers far from the centre | The write-back moves the delay in steps of 1/64 sample, so up to 1/128 sample remains after it. For a carrier centred beyond about 87 MHz from the centre of the small build's band, that leaves more than 0.5 degree of phase. The alignment tests use centred carriers. |
+| DPD capture settings changed before an alignment | A capture keeps the settings of its arm command, but a write-back composes the residuals with the settings as they stand, and the registers accept new capture settings once a capture has completed. A write of CAP_DELAY or CAP_GAIN between a capture and its alignment therefore makes the write-back compose with settings that the capture did not use. The Kohima DPD Actuator Alignment document tells software to align without write-back in that case. |
