@@ -597,13 +597,16 @@ kcf_excess_recip    kcf_excess  submodule  ee55851  9,126   1,201   41%   508.5 
 kcf_excess_rsqrt    kcf_excess  submodule  ee55851  12,199  1,590   41%   430.0     38.6     1240.1    31.6     0         0
 kcf_excess_front    kcf_excess  shell      ab725fe  21,758  2,737   43%   425.1     36.6     911.9     33.1     0         0
 kcf_detect_back     kcf_detect  shell      ab725fe  17,257  2,392   47%   508.9     81.5     1085.6    36.7     0         0
+kcf_alloc           kcf_alloc   whole      d3a13dd  5,866   803     46%   626.8     42.9     848.4     33.7     0         0
 ==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
 
 Every run in the table passes, with every net routed, no DRC violation and
-positive setup and hold slack at both corners. Every run in the table used the
-earlier minimum input delay of 50 ps, which is stricter on input hold than the
-present constraints, so each result holds under them. Commit ab725fe differs
-from 91c512c only in the split of the weight loop.
+positive setup and hold slack at both corners. Every run in the table but
+``kcf_alloc`` used the earlier minimum input delay of 50 ps, which is stricter
+on input hold than the present constraints, so each result holds under them.
+``kcf_alloc`` ran with the present constraints. Commit ab725fe differs from
+91c512c only in the split of the weight loop, and the RTL of ``kcf_alloc`` is
+the same in commit d3a13dd as in ab725fe.
 
 Open runs
 =========
@@ -615,12 +618,6 @@ WC corner.
 ===================  ========================================================================
 Run                  State
 ===================  ========================================================================
-kcf_alloc            A run with the earlier minimum input delay stopped in clock tree
-                     synthesis, where hold repair found 584 endpoints with hold
-                     violations, the worst at -96.8 ps, and reached the flow's limit of
-                     hold buffers (20% of the cells). With the present constraints, hold
-                     repair in clock tree synthesis found 17 endpoints and inserted 1
-                     buffer, and the run had not finished routing for this commit.
 kcf_synth            A run with the earlier minimum input delay stopped in the same way,
                      with 1,498 endpoints, the worst at -253.5 ps on a reset pin. With
                      the present constraints, hold repair found 484 endpoints and
@@ -639,5 +636,7 @@ kcf_detect_halfband  Not started.
 
 The hold failures of the earlier ``kcf_alloc`` and ``kcf_synth`` runs were
 input paths, which the present minimum input delay (section Constraints)
-times as they are in the block. No setup failure has been found in layout.
+times as they are in the block. With it, hold repair in the clock tree
+synthesis of ``kcf_alloc`` found 17 endpoints and inserted one buffer, where
+the earlier run had found 584 and reached the flow's limit of hold buffers. No setup failure has been found in layout.
 ``make pnr`` as a whole has not passed.

@@ -213,13 +213,15 @@ printed by `make pnr-report`, with slack in ps.
 | kcf_excess_rsqrt | kcf_excess | submodule | 12,199 | 1,590 um2 | 41% | 430.0 | 38.6 | 1240.1 | 31.6 | 0 |
 | kcf_excess_front | kcf_excess | shell | 21,758 | 2,737 um2 | 43% | 425.1 | 36.6 | 911.9 | 33.1 | 0 |
 | kcf_detect_back | kcf_detect | shell | 17,257 | 2,392 um2 | 47% | 508.9 | 81.5 | 1085.6 | 36.7 | 0 |
+| kcf_alloc | kcf_alloc | whole | 5,866 | 803 um2 | 46% | 626.8 | 42.9 | 848.4 | 33.7 | 0 |
 
 The first nine runs read RTL identical to commit 91c512c, and kcf_excess_front
 and kcf_detect_back read commit ab725fe, whose RTL differs from it only in the
-split of the weight loop. Every run in the table used the earlier minimum
-input delay of 50 ps, which is stricter on input hold than the constraints of
-this commit (Kohima-CFR Synthesis, Timing and Layout, section Constraints), so
-each result holds under them. Every run in the table passes, with every net
+split of the weight loop. These eleven runs used the earlier minimum input
+delay of 50 ps, which is stricter on input hold than the constraints of this
+commit (Kohima-CFR Synthesis, Timing and Layout, section Constraints), so each
+result holds under them. kcf_alloc read commit d3a13dd with the present
+constraints, and its RTL is that of this commit. Every run in the table passes, with every net
 routed, no DRC violation and positive setup and hold slack at both corners.
 The runs that did not finish are listed under Known issues, so `make pnr` as a
 whole has not passed.
@@ -382,7 +384,7 @@ the model, an assertion or a stop.
 | Fairness spread after a swap on further seeds | On 4 of the 10 seeds of `make sweep` the large build reaches an EVM/budget spread of 1.163 to 1.177 in one window after the swap in fair_swap, against 1.15. The model alone gives the same figures, so the weight loop, not the RTL, misses the target there. The small build stays within 1.126. With the band estimate of the item above driving the controller, the model alone gives at most 1.114 (large) and 1.079 (small) on these seeds (`make evm_loop`), but that estimator is not yet built in the RTL. |
 | Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output and splits it by w_k^2 E_k. For pulses that do not overlap this is the same sum, and it also counts overlapping pulses and output saturation. It was chosen because it is the only one of three definitions that gets the total right (Design Review, section Injected-energy estimate). |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
-| Layout of kcf_alloc and kcf_synth | With the minimum input delay that counts the launching clock, both runs pass clock tree synthesis (kcf_alloc with 1 hold buffer for 17 endpoints, kcf_synth with 387 for 484, where the earlier constraints reached the flow's limit), but neither had finished routing for this commit. |
+| Layout of kcf_synth | With the minimum input delay that counts the launching clock, the run passes clock tree synthesis (387 hold buffers for 484 endpoints, where the earlier constraints reached the flow's limit), but it had not finished routing for this commit. kcf_alloc passes with the same constraints. |
 | Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_detect_guard and kcf_excess_back were stopped in global placement, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband have not been started. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. Runs go two at a time, because a run of 20,000 cells takes up to a third of the machine's memory in detailed routing and about two hours. |
 | Layout coverage | The three narrower multipliers of kcf_excess, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
 | Gate-level simulation | One shortened smoke test (smoke_short, 3,493 cycles) and the reset checks ran on the netlists. No other test, and no simulation with back-annotated delays, ran on a netlist. |
