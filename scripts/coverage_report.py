@@ -6,6 +6,7 @@
 
 import argparse
 import collections
+import fnmatch
 import pathlib
 import re
 import shlex
@@ -134,14 +135,51 @@ def figure(hit, total):
     return f"{hit:>5}/{total:<5} {share:5.1f}%", share
 
 
+def check_plan(plan, counts, runs, failures):
+    """Hits of the test plan's cover points, and the runs that reached them."""
+    hits = collections.Counter()
+    for key, count in counts.items():
+        if key[3] == "user":
+            hits[key[4]] += count
+    reached = collections.defaultdict(set)
+    for path in runs:
+        test, build = run_name(pathlib.Path(path))
+        run_counts, _ = read_points(path)
+        for key, count in run_counts.items():
+            if key[3] == "user" and count > 0:
+                reached[key[4]].add((test, build))
+
+    print("\nCover points")
+    for name, planned in read_plan(plan):
+        labels = PLAN_POINTS.get(name)
+        if labels is None:
+            failures.append(f"cover point without a cover statement: {name}")
+            print(f"  {'none':>8}  {name}")
+            continue
+        tests = collections.defaultdict(set)
+        for label in labels:
+            for test, build in reached[label]:
+                tests[test].add(build)
+        found = ", ".join(f"{test} ({', '.join(sorted(tests[test]))})" for test in sorted(tests))
+        print(f"  {min(hits[label] for label in labels):>8}  {name}: {found or 'not hit'}")
+        if tests and not planned & set(tests):
+            print(f"  {'':>8}  not reached by {', '.join(sorted(planned))}")
+        for label in labels:
+            if label not in hits:
+                failures.append(f"cover statement missing from the data: {label}")
+            elif hits[label] == 0:
+                failures.append(f"cover point not hit: {name} ({label})")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Coverage figures and cover point check")
     parser.add_argument("merged", help="merged coverage data")
     parser.add_argument("--root", default=".", help="repository root")
-    parser.add_argument("--plan", required=True, help="test plan with the cover point table")
+    parser.add_argument("--plan", help="test plan with the cover point table")
     parser.add_argument("--waivers", required=True, help="exclusion list")
     parser.add_argument("--runs", nargs="*", default=[], help="data files of the single runs")
     parser.add_argument("--minimum", type=float, default=90.0, help="required percentage")
+    parser.add_argument("--include", default="rtl/*", help="counted sources, as a pattern")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root)
@@ -167,7 +205,8 @@ def main():
     missed = collections.defaultdict(list)
     for key, count in sorted(counts.items()):
         source, line, _, kind, comment = key
-        if not source.startswith("rtl/") or kind not in ("line", "branch") or key in waived:
+        if not fnmatch.fnmatch(source, args.include) or kind not in ("line", "branch") or \
+                key in waived:
             continue
         module = pathlib.Path(source).stem
         if kind == "line":
@@ -207,39 +246,9 @@ def main():
                 place = f"rtl/{module}.sv:{line}"
                 print(f"  {place:<26} {kind:<6} {comment:<9} {code[line - 1].strip()}")
 
-    # Cover points of the test plan
-    hits = collections.Counter()
-    for key, count in counts.items():
-        if key[3] == "user":
-            hits[key[4]] += count
-    reached = collections.defaultdict(set)
-    for path in args.runs:
-        test, build = run_name(pathlib.Path(path))
-        run_counts, _ = read_points(path)
-        for key, count in run_counts.items():
-            if key[3] == "user" and count > 0:
-                reached[key[4]].add((test, build))
-
-    print("\nCover points")
-    for name, planned in read_plan(args.plan):
-        labels = PLAN_POINTS.get(name)
-        if labels is None:
-            failures.append(f"cover point without a cover statement: {name}")
-            print(f"  {'none':>8}  {name}")
-            continue
-        tests = collections.defaultdict(set)
-        for label in labels:
-            for test, build in reached[label]:
-                tests[test].add(build)
-        found = ", ".join(f"{test} ({', '.join(sorted(tests[test]))})" for test in sorted(tests))
-        print(f"  {min(hits[label] for label in labels):>8}  {name}: {found or 'not hit'}")
-        if tests and not planned & set(tests):
-            print(f"  {'':>8}  not reached by {', '.join(sorted(planned))}")
-        for label in labels:
-            if label not in hits:
-                failures.append(f"cover statement missing from the data: {label}")
-            elif hits[label] == 0:
-                failures.append(f"cover point not hit: {name} ({label})")
+    # Cover points of the test plan, where the block has them
+    if args.plan:
+        check_plan(args.plan, counts, args.runs, failures)
 
     if failures:
         print("\nCoverage check failed")
