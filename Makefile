@@ -98,14 +98,17 @@ include dv/gate/gate.mk
 include dv/formal/formal.mk
 include dv/dpd/formal/formal.mk
 include dv/coverage.mk
+include dv/dpd/coverage.mk
 
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 
+include dv/dpd/mutants.mk
+
 .PHONY: mutants mutants-eqy mutant_test
 
-MUTANT_EQY_ROWS := 17
+MUTANT_EQY_ROWS := 17 40 41 44 50
 
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 4 ? n / 2 : 2 )))
 
@@ -141,5 +144,7 @@ mutant_test:
 	  unit_fair)   $(MAKE) --no-print-directory -C dv/unit/fair test_large test_small ;; \
 	  top_*)       $(MAKE) --no-print-directory test_small TB_JOBS=1 TESTS=$(MUTANT_TEST:top_%=%) && \
 	               $(MAKE) --no-print-directory test_large TESTS=$(MUTANT_TEST:top_%=%) ;; \
+	  unit_dpd_*|dpd_*) \
+	               $(MAKE) --no-print-directory dpd_mutant_test MUTANT_TEST=$(MUTANT_TEST) ;; \
 	  *) echo "unknown mutant test $(MUTANT_TEST)" >&2; exit 2 ;; \
 	esac
