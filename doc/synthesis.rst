@@ -618,16 +618,23 @@ WC corner.
 ===================  ========================================================================
 Run                  State
 ===================  ========================================================================
-kcf_synth            A run with the earlier minimum input delay stopped in the same way,
-                     with 1,498 endpoints, the worst at -253.5 ps on a reset pin. With
-                     the present constraints, hold repair found 484 endpoints and
-                     inserted 387 buffers, and the run had not finished routing for this
-                     commit.
+kcf_synth            A run with the earlier minimum input delay stopped in clock tree
+                     synthesis, where hold repair found 1,498 endpoints, the worst at
+                     -253.5 ps on a reset pin, and reached the flow's limit of hold
+                     buffers (20% of the cells). With the present constraints, hold
+                     repair found 484 endpoints and inserted 387 buffers, and global
+                     routing ended with 312.1 ps of setup slack, but the run was killed
+                     by the machine running out of memory in detailed routing when a CI
+                     run was started beside it (commit d3a13dd, 24,500 cells from
+                     synthesis).
 kcf_regs             Stopped in the first iteration of detailed routing after 27 minutes,
                      to give its memory to the other runs. After global routing: 26,487
                      cells, setup slack 388.6 ps, hold slack 39.1 ps.
-kcf_detect_guard     Stopped in global placement, to give its cores to other runs.
-kcf_excess_back      Stopped in global placement for the same reason.
+kcf_detect_guard     Stopped in synthesis, to give its memory to a CI run. An earlier run
+                     was stopped in global placement.
+kcf_excess_back      Stopped in the first optimization iteration of detailed routing, to
+                     give its memory to a CI run. After global routing: 20,532 cells from
+                     synthesis, setup slack 395.8 ps, hold slack 39.7 ps (commit 884c587).
 kcf_fair_shell       Not started.
 kcf_fair_loop        Not started.
 kcf_detect_front     Not started.

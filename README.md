@@ -384,8 +384,8 @@ the model, an assertion or a stop.
 | Fairness spread after a swap on further seeds | On 4 of the 10 seeds of `make sweep` the large build reaches an EVM/budget spread of 1.163 to 1.177 in one window after the swap in fair_swap, against 1.15. The model alone gives the same figures, so the weight loop, not the RTL, misses the target there. The small build stays within 1.126. With the band estimate of the item above driving the controller, the model alone gives at most 1.114 (large) and 1.079 (small) on these seeds (`make evm_loop`), but that estimator is not yet built in the RTL. |
 | Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output and splits it by w_k^2 E_k. For pulses that do not overlap this is the same sum, and it also counts overlapping pulses and output saturation. It was chosen because it is the only one of three definitions that gets the total right (Design Review, section Injected-energy estimate). |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
-| Layout of kcf_synth | With the minimum input delay that counts the launching clock, the run passes clock tree synthesis (387 hold buffers for 484 endpoints, where the earlier constraints reached the flow's limit), but it had not finished routing for this commit. kcf_alloc passes with the same constraints. |
-| Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_detect_guard and kcf_excess_back were stopped in global placement, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband have not been started. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. Runs go two at a time, because a run of 20,000 cells takes up to a third of the machine's memory in detailed routing and about two hours. |
+| Layout of kcf_synth | With the minimum input delay that counts the launching clock, the run passes clock tree synthesis (387 hold buffers for 484 endpoints, where the earlier constraints reached the flow's limit) and global routing with 312.1 ps of setup slack at WC, but it was killed by the machine running out of memory in the first optimization iteration of detailed routing, when a CI run was started beside it. This was the second attempt at this run. kcf_alloc passes with the same constraints. |
+| Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_excess_back was stopped in detailed routing to give its memory to a CI run (20,532 cells from synthesis, 395.8 ps setup and 39.7 ps hold slack after global routing), kcf_detect_guard was stopped in synthesis for the same reason, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband have not been started. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. Runs go two at a time, because a run of 20,000 cells takes up to a third of the machine's memory in detailed routing and about two hours. |
 | Layout coverage | The three narrower multipliers of kcf_excess, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
 | Gate-level simulation | One shortened smoke test (smoke_short, 3,493 cycles) and the reset checks ran on the netlists. No other test, and no simulation with back-annotated delays, ran on a netlist. |
 | DPD layout and gate level | No DPD unit has been laid out, and no DPD netlist has been simulated. kcf_dpd_lut holds its tables in flops as the architecture gives them (353,268 cells in the large build), and kcf_dpd_act has 175,958 cells, so both need splitting for layout. |
