@@ -6,7 +6,9 @@
 # The mutated condition only selects an elaboration error that neither
 # version raises, so the two netlists are the same. Each signal is proved as
 # one partition rather than bit by bit, to keep the number of runs small, and
-# the partitions are proved with SymbiYosys, as for row 40.
+# the partitions are proved with SymbiYosys, as for row 40. The product
+# registers take the products of registered operands, so one step of
+# induction proves them, and a deeper one does not finish in the large build.
 
 [options]
 
@@ -23,6 +25,12 @@ memory_map
 [collect *]
 join *
 
+[strategy products]
+use sby
+depth 1
+apply kcf_dpd_act.product_q
+
 [strategy sby]
 use sby
 depth 5
+noapply kcf_dpd_act.product_q
