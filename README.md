@@ -366,6 +366,8 @@ Verification of the DPD block, each from the make target named:
 | Unit tests (amplitude, tables and interpolation, products and sum, capture, alignment) | all pass in both builds | `make test` (`unit`) |
 | Top-level tests, both builds | 35 tests in the large build and 34 in the small pass, none known to fail | `make dpd_test` |
 | Formal proof of the bank rule on the table unit (no output mixes two banks, no shadow write reaches a bank in use), 1 and 2 lanes | 2 proofs complete by k-induction (unbounded), 1 cover run | `make dpd_formal` |
+| Line and branch coverage of the DPD RTL, merged over both builds | 99.2% of lines, 98.3% of branches, 8 waivers each with a reason | `make dpd-coverage` |
+| Planted faults in the DPD units (rows 39 to 54 of the mutant table) | 11 of 11 active rows killed, 4 proved equivalent by eqy, 1 waived (the table's second) | `make mutants`, `make mutants-eqy` |
 
 ## Known issues
 
@@ -388,6 +390,8 @@ the model, an assertion or a stop.
 | Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_excess_back was stopped in detailed routing to give its memory to a CI run (20,532 cells from synthesis, 395.8 ps setup and 39.7 ps hold slack after global routing), kcf_detect_guard was stopped in synthesis for the same reason, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband have not been started. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. Runs go two at a time, because a run of 20,000 cells takes up to a third of the machine's memory in detailed routing and about two hours. |
 | Layout coverage | The three narrower multipliers of kcf_excess, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
 | Gate-level simulation | One shortened smoke test (smoke_short, 3,493 cycles) and the reset checks ran on the netlists. No other test, and no simulation with back-annotated delays, ran on a netlist. |
+| Strength of one CFR equivalence proof | Row 17 of the mutant table is proved equivalent with eqy's sat strategy. That strategy passed a deliberately non-equivalent copy of DPD row 40, which the sby strategy caught, so the DPD rows use sby. Row 17 has not yet been proved again with sby. |
+| DPD planted faults run before their table was committed | The first run of DPD rows 39 to 54 started about 14 minutes before the drawn rows were committed. The committed rows are those of the draw without change. |
 | DPD layout and gate level | No DPD unit has been laid out, and no DPD netlist has been simulated. kcf_dpd_lut holds its tables in flops as the architecture gives them (353,268 cells in the large build), and kcf_dpd_act has 175,958 cells, so both need splitting for layout. |
 | DPD alignment phase for carriers far from the centre | The write-back moves the delay in steps of 1/64 sample, so up to 1/128 sample remains after it. For a carrier centred beyond about 87 MHz from the centre of the small build's band, that leaves more than 0.5 degree of phase. The alignment tests use centred carriers. |
 | DPD capture settings changed before an alignment | A capture keeps the settings of its arm command, but a write-back composes the residuals with the settings as they stand, and the registers accept new capture settings once a capture has completed. A write of CAP_DELAY or CAP_GAIN between a capture and its alignment therefore makes the write-back compose with settings that the capture did not use. The Kohima DPD Actuator Alignment document tells software to align without write-back in that case. |
