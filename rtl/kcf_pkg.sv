@@ -205,6 +205,42 @@ package kcf_pkg;
     logic [INJECT_W-1:0] energy;
   } kcf_inject_t;
 
+  // ---------------------------------------------------------------------------
+  // Band estimate of the injected noise
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned INJ_DIFF_W = SAMPLE_W + 1;  // input minus output, LSB 2^-15
+  localparam int unsigned WIDTH_W = 16;  // slot width, Fs/2^16
+  localparam int unsigned BAND_W = 18;  // signed band edge, Fs/2^16
+  localparam int unsigned BAND_SUM_W = 52;  // band power sum, LSB 2^-34
+
+  // Differences of one pushed output beat, kcf_fair_tap to kcf_fair_band
+  typedef struct packed {
+    logic                                          push;
+    logic                                          start;
+    logic                                          win;
+    logic [KCF_CFG.lanes-1:0][1:0][INJ_DIFF_W-1:0] d;
+  } kcf_band_diff_t;
+
+  // Band of one carrier, half open [low, high)
+  typedef struct packed {
+    logic                     enable;
+    logic signed [BAND_W-1:0] low;
+    logic signed [BAND_W-1:0] high;
+  } kcf_band_t;
+
+  typedef kcf_band_t [KCF_CFG.carriers-1:0] kcf_bands_t;
+
+  // Sums of one window, kcf_fair_band to kcf_fair. The values hold from the
+  // done pulse until the next one.
+  typedef struct packed {
+    logic                                        done;
+    logic                                        win;
+    logic [BAND_SUM_W-1:0]                       total;
+    logic [KCF_CFG.carriers-1:0][BAND_SUM_W-1:0] band;
+    logic [KCF_CFG.carriers-1:0]                 empty;
+  } kcf_band_sums_t;
+
   // Logarithm operand of the weight loop, kcf_fair_loop to kcf_fair_operand
   typedef enum logic [3:0] {
     OPD_INJECTED,
