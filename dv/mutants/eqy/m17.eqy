@@ -15,6 +15,6 @@ read_slang --top kcf_synth_dp rtl/kcf_pkg.sv rtl/kcf_nco_pkg.sv build/mutants/eq
 prep -top kcf_synth_dp
 memory_map
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 5
