@@ -307,9 +307,12 @@ The alignment model computes the whole result at the start command from the
 captured words: the segment sums and their 17-bit keys, the full-length sums,
 the parabola steps, the interpolated correlation, the gain, the reciprocal,
 the metric, the not-found cases in their order and the composed settings, in
-64-bit and 128-bit integers. It publishes the result in cycle s + R, with R
-from the run-time formula, and busy, ALIGN_VALID, the write-back and the clear
-of the capture's valid state follow the unit's timing.
+64-bit and 128-bit integers. The write-back composes with the delay, fraction
+and gain that the capture took at its arm, so a write of CAP_DELAY or CAP_GAIN
+after the capture changes the registers but not the composition. The model
+publishes the result in cycle s + R, with R from the run-time formula, and
+busy, ALIGN_VALID, the write-back and the clear of the capture's valid state
+follow the unit's timing.
 
 The self-test cases of this part are listed in the table below.
 
@@ -332,6 +335,12 @@ align_fraction                 Fraction within 2/64 over residuals of -40 to 40/
 align_not_found_cases          Both edges, floor, silent observation, write-back
                                above the range and at its top
 align_write_back_compose       Borrow from the integer part, gain C / g
+align_armed_settings           Settings rewritten after the capture: the write-back
+                               composes with the armed ones, which fit where the
+                               written ones would leave the range
+align_armed_out_of_range       The armed settings leave the range: not found, the
+                               written settings kept, the capture still valid, and
+                               the same capture found without write-back
 align_run_time                 R for 512 lags in both builds and at the edge
 align_unit_timing              Busy from s + 1, completion in s + R, locks, result
 =============================  =======================================================
@@ -412,6 +421,12 @@ align_d1                 Path 300.5 samples, -6 dB, 90 degrees: two runs compose
 align_long_delay         Path 1000 samples plus a random fraction, input tap, stepped range
 align_edges              Peak at the first and last lag, write-back above 1023 63/64 and
                          below zero refused, the same result found without write-back
+align_settings_changed   CAP_DELAY and CAP_GAIN rewritten between a capture and its
+                         alignment: the write-back composes with the capture's own
+                         settings, a second run composes with the first, the written
+                         settings leave or the capture's leave the range, the next arm
+                         takes the written settings, and without write-back the
+                         registers keep them
 align_run_time           R for 512, 3 (edge) and 61 lags against the specified formula
 align_accuracy           Six random paths (target below)
 loop_one_carrier         Closed loop, one 100 MHz carrier (target below)

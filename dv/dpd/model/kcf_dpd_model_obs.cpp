@@ -635,7 +635,9 @@ void ObsModel::clock(const ObsEdge& edge, ObsEvents& events) {
     align_settings_.count = count;
     align_settings_.floor = static_cast<uint16_t>(align_floor_);
     align_settings_.write_back = (align_ctrl_ & 1) != 0;
-    const CaptureSettings settings = current_settings(false);
+    // The write-back composes with the settings that the capture took at its
+    // arm, because software may rewrite the registers after the capture
+    const CaptureSettings& settings = armed_settings_;
     pending_result_ = align_captures(tx_words_, obs_words_, align_settings_,
                                      settings.idelay, settings.fdelay,
                                      settings.gain_i, settings.gain_q);

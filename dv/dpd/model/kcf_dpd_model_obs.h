@@ -105,8 +105,8 @@ struct AlignResult {
   uint32_t lag_word() const;
 };
 
-// The alignment of two complete captures, with the capture settings that
-// stand at the write-back
+// The alignment of two complete captures. The write-back composes with the
+// settings given, which are those that the captures were taken with.
 AlignResult align_captures(const std::vector<Sample>& tx,
                            const std::vector<Sample>& obs,
                            const AlignSettings& settings, int idelay,

@@ -114,6 +114,8 @@ class UnitDriver {
 
   bool command(uint32_t bit) { return unit_.command(bit, cycle_); }
 
+  uint32_t read(uint32_t addr) { return unit_.access(addr, false, 0, cycle_).rdata; }
+
  private:
   Config config_;
   ObsModel unit_;
@@ -131,6 +133,10 @@ class UnitDriver {
 };
 
 bool same(Sample a, Sample b) { return a.i == b.i && a.q == b.q; }
+
+Complex gain_value_of(int32_t gain_i, int32_t gain_q) {
+  return Complex(gain_i / 65536.0, gain_q / 65536.0);
+}
 
 // Runs until the capture completes or aborts, returning the cycle of the pulse
 uint64_t run_to_pulse(UnitDriver& driver, bool* aborted, int limit = 10000) {
@@ -574,4 +580,151 @@ KCF_DPD_MODEL_CASE(align_unit_timing) {
         "published result of the words");
   check(driver.unit().valid() == !expected.written_back,
         "valid cleared only by a write-back");
+}
+
+// =============================================================================
+// Write-back after a settings change
+// =============================================================================
+
+namespace {
+
+// One tone set on the tap, and its observation through a path of 12.4 or
+// 1030.4 samples with a gain
+const ToneSignal& path_signal() {
+  static const ToneSignal signal(41, 0.05, 0.2);
+  return signal;
+}
+
+Sample path_tap(int64_t m) { return ToneSignal::quantize(path_signal().at(m)); }
+
+Sample path_near(int64_t n) {
+  return ToneSignal::quantize(Complex(0.6, 0.35) * path_signal().at(n - 12.4));
+}
+
+Sample path_far(int64_t n) {
+  return ToneSignal::quantize(Complex(0.6, 0.35) * path_signal().at(n - 1030.4));
+}
+
+struct ObsSettings {
+  int idelay;
+  int fdelay;
+  int32_t gain_i;
+  int32_t gain_q;
+};
+
+void write_settings(UnitDriver& driver, const ObsSettings& settings) {
+  const bool refused =
+      driver.write(reg::kCapDelay, static_cast<uint32_t>(settings.idelay) |
+                                       (static_cast<uint32_t>(settings.fdelay) << 16)) ||
+      driver.write(reg::kCapGainI, static_cast<uint32_t>(settings.gain_i) & 0x3FFFF) ||
+      driver.write(reg::kCapGainQ, static_cast<uint32_t>(settings.gain_q) & 0x3FFFF);
+  check(!refused, "settings write accepted");
+}
+
+bool reads_back(UnitDriver& driver, const ObsSettings& settings) {
+  const uint32_t delay = driver.read(reg::kCapDelay);
+  return static_cast<int>(delay & 0x3FF) == settings.idelay &&
+         static_cast<int>((delay >> 16) & 0x3F) == settings.fdelay &&
+         sign_extend(driver.read(reg::kCapGainI), 18) == settings.gain_i &&
+         sign_extend(driver.read(reg::kCapGainQ), 18) == settings.gain_q;
+}
+
+// Capture with the first settings, then the second written while idle
+void capture_then_rewrite(UnitDriver& driver, const ObsSettings& armed,
+                          const ObsSettings& written) {
+  write_settings(driver, armed);
+  driver.command(reg::kCmdArm);
+  driver.edge();
+  driver.command(reg::kCmdTrigger);
+  driver.edge();
+  bool aborted = false;
+  run_to_pulse(driver, &aborted);
+  check(!aborted && driver.unit().valid(), "capture valid");
+  write_settings(driver, written);
+  check(reads_back(driver, written), "registers read the settings written after the capture");
+}
+
+const AlignResult& align_to_end(UnitDriver& driver) {
+  check(!driver.command(reg::kCmdAlign), "align accepted");
+  bool done = false;
+  for (int n = 0; n < 200000 && !done; ++n) done = driver.edge().align_done;
+  check(done, "alignment completes");
+  return driver.unit().result();
+}
+
+AlignSettings write_back_range(bool write_back) {
+  AlignSettings settings = range(-4, 32);
+  settings.write_back = write_back;
+  return settings;
+}
+
+}  // namespace
+
+KCF_DPD_MODEL_CASE(align_armed_settings) {
+  const ObsSettings armed{3, 20, 0x16000, -0x2000};
+  const ObsSettings written{1020, 50, 0x5000, 0x7000};
+  for (const Config& config : {Config::large(), Config::small()}) {
+    UnitDriver driver(config);
+    driver.set_tap(&path_tap);
+    driver.set_obs(&path_near);
+    check(!driver.write(reg::kAlignRange, (32u << 16) | (static_cast<uint32_t>(-4) & 0x7FF)),
+          "range -4, 32 lags");
+    check(!driver.write(reg::kAlignCtrl, 1), "write-back on");
+    capture_then_rewrite(driver, armed, written);
+
+    // Composition with the settings of the arm; the written ones would leave
+    // the delay range
+    const AlignSettings settings = write_back_range(true);
+    const AlignResult expected =
+        align_captures(driver.unit().tx_words(), driver.unit().obs_words(), settings,
+                       armed.idelay, armed.fdelay, armed.gain_i, armed.gain_q);
+    const AlignResult stale =
+        align_captures(driver.unit().tx_words(), driver.unit().obs_words(), settings,
+                       written.idelay, written.fdelay, written.gain_i, written.gain_q);
+    check(expected.written_back && stale.not_found, "case separates the two settings");
+    const AlignResult& result = align_to_end(driver);
+    check(result.written_back && !result.not_found, "written back");
+    check(64 * result.idelay + result.fdelay ==
+              64 * armed.idelay + armed.fdelay + 64 * result.peak + result.steps,
+          "delay 64 D0 + f0 + 64 p + u");
+    check(reads_back(driver, {expected.idelay, expected.fdelay, expected.cap_gain_i,
+                              expected.cap_gain_q}),
+          "registers hold the composition with the armed settings");
+    const Complex gain = gain_value_of(armed.gain_i, armed.gain_q) /
+                         gain_value_of(result.gain_i, result.gain_q);
+    check(std::abs(gain - gain_value_of(expected.cap_gain_i, expected.cap_gain_q)) < 1e-3,
+          "gain G0 / g");
+    check(!driver.unit().valid(), "write-back clears valid");
+  }
+}
+
+KCF_DPD_MODEL_CASE(align_armed_out_of_range) {
+  const ObsSettings armed{1020, 0, 0x10000, 0};
+  const ObsSettings written{500, 7, 0xC000, -0x1000};
+  UnitDriver driver(Config::large());
+  driver.set_tap(&path_tap);
+  driver.set_obs(&path_far);
+  driver.write(reg::kAlignRange, (32u << 16) | (static_cast<uint32_t>(-4) & 0x7FF));
+  driver.write(reg::kAlignCtrl, 1);
+  capture_then_rewrite(driver, armed, written);
+
+  // 64 D0 + f0 plus a residual of 10.4 lies above 65535, the written
+  // settings would fit
+  const AlignSettings settings = write_back_range(true);
+  const AlignResult stale =
+      align_captures(driver.unit().tx_words(), driver.unit().obs_words(), settings,
+                     written.idelay, written.fdelay, written.gain_i, written.gain_q);
+  check(stale.written_back, "case separates the two settings");
+  const AlignResult& result = align_to_end(driver);
+  check(result.not_found && !result.written_back, "refused as not found");
+  check(result.lag == 10 && result.gain_i != 0, "lag and gain published");
+  check(reads_back(driver, written), "registers keep the written settings");
+  check(driver.unit().valid(), "capture stays valid");
+
+  // Without write-back the same capture is found, and the registers stay
+  driver.write(reg::kAlignCtrl, 0);
+  const AlignResult& open = align_to_end(driver);
+  check(!open.not_found && !open.written_back && open.lag == 10, "found without write-back");
+  check(reads_back(driver, written), "registers kept without write-back");
+  check(driver.unit().valid(), "capture valid without write-back");
 }
