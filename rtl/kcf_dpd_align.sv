@@ -527,6 +527,9 @@ module kcf_dpd_align
   a_no_request_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req.valid |-> status.busy);
 
+  a_capture_settings_held :
+  assert property (@(posedge clk) disable iff (!rst_n) status.busy |-> $stable(cap_cfg));
+
   a_scan_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
     state_q == S_PEAK && wait_q == WAIT_W'(PEAK_CYCLES - 1) |->

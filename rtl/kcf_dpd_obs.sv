@@ -22,6 +22,7 @@ module kcf_dpd_obs #(
     input  kcf_dpd_pkg::kcf_dpd_cap_cfg_t                                            cfg,
     input  kcf_dpd_pkg::kcf_dpd_cap_cmd_t                                            cmd,
     input  logic                                                                     clear_valid,
+    output kcf_dpd_pkg::kcf_dpd_cap_cfg_t                                            settings,
     output kcf_dpd_pkg::kcf_dpd_cap_status_t                                         status,
     input  rd_req_t                                                                  rd_req,
     output rd_rsp_t                                                                  rd_rsp
@@ -59,9 +60,6 @@ module kcf_dpd_obs #(
 
   logic tap_move;
   logic obs_move;
-  /* verilator lint_off UNUSEDSIGNAL */  // trigger settings are used in kcf_dpd_capture
-  kcf_dpd_cap_cfg_t settings;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic capturing;
   logic write_en;
   logic [BEAT_ADDR_W-1:0] write_addr;

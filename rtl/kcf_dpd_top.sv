@@ -284,6 +284,7 @@ module kcf_dpd_top #(
 
   logic                orx_valid;
   logic                clear_valid;
+  kcf_dpd_cap_cfg_t    cap_settings;
   kcf_dpd_cap_rd_req_t align_rd_req;
   kcf_dpd_cap_rd_rsp_t align_rd_rsp;
   kcf_dpd_cap_rd_req_t cap_rd_req;
@@ -311,6 +312,7 @@ module kcf_dpd_top #(
       .cfg         (cap_cfg),
       .cmd         (cap_cmd),
       .clear_valid (clear_valid),
+      .settings    (cap_settings),
       .status      (cap_status),
       .rd_req      (cap_rd_req),
       .rd_rsp      (cap_rd_rsp)
@@ -320,6 +322,8 @@ module kcf_dpd_top #(
   // Alignment
   // ---------------------------------------------------------------------------
 
+  // The write-back composes with the settings held since the arm of the
+  // capture, not the registers, which software may rewrite after the capture.
   kcf_dpd_align #(
       .CFG     (CFG),
       .rd_req_t(kcf_dpd_cap_rd_req_t),
@@ -328,7 +332,7 @@ module kcf_dpd_top #(
       .clk        (clk),
       .rst_n      (rst_n_sync),
       .cfg        (align_cfg),
-      .cap_cfg    (cap_cfg),
+      .cap_cfg    (cap_settings),
       .start      (align_start),
       .status     (align_status),
       .write_back (write_back),

@@ -58,9 +58,12 @@ Settings
 ********
 
 The settings of an alignment are given in the table below. The unit reads the
-alignment settings in the cycle of the start command and the capture settings
-after the full-length pass. The register unit refuses writes to both while an
-alignment runs, so the settings are the same throughout at the registers.
+alignment settings in the cycle of the start command. D, f and C are the
+settings that the capture being aligned was taken with, which the capture unit
+latched at its arm command and holds until the next one. They can differ from
+the registers, which accept writes once the capture has completed. The unit
+reads them after the full-length pass, and they cannot change during an
+alignment because an arm command is refused while it runs.
 
 ==================  ====================  =====================================================
 Setting             Register              Use
@@ -69,14 +72,13 @@ t0                  ALIGN_RANGE[10:0]     First lag, signed, -1024 to 1021
 c                   ALIGN_RANGE[25:16]    Lag count, 3 to 512, with t0 + c - 1 at most 1023
 WRITE_BACK          ALIGN_CTRL[0]         Composes a found result with the capture settings
 F                   ALIGN_FLOOR[15:0]     Metric floor, Q0.16
-D, f                CAP_DELAY             Integer delay and fraction of the capture
-C                   CAP_GAIN_I, _Q        Observation gain of the capture, Q2.16
+D, f                CAP_DELAY at the arm  Integer delay and fraction of the capture
+C                   CAP_GAIN_I, _Q at     Observation gain of the capture, Q2.16
+                    the arm
 ==================  ====================  =====================================================
 
 The register unit refuses a range outside these limits, so the unit never
-receives one. The write-back composes with the capture settings that stand at
-the write-back. Software that changes CAP_DELAY or CAP_GAIN between a capture
-and its alignment must therefore align with write-back disabled.
+receives one.
 
 **********
 Lag search
@@ -256,8 +258,8 @@ found.
 Write-back
 **********
 
-With WRITE_BACK set, a found result is composed with the capture settings.
-The delay in 1/64 sample becomes
+With WRITE_BACK set, a found result is composed with the settings D, f and C
+of the capture being aligned. The delay in 1/64 sample becomes
 
    W = 64 D + f + 64 lag + frac = 64 D + f + 64 p + u,
 
@@ -270,10 +272,13 @@ The observation gain is multiplied by the reciprocal and rounded once:
    C'_I = sat18(floor((C_I H_I - C_Q H_Q + 2^15) / 2^16))
    C'_Q = sat18(floor((C_I H_Q + C_Q H_I + 2^15) / 2^16)).
 
-The write-back loads D', f' and C' into CAP_DELAY, CAP_GAIN_I and CAP_GAIN_Q
-and clears the valid state of the capture, so the next alignment needs a new
-capture, which is taken with the new settings. A result that writes nothing
-back leaves the capture valid.
+The write-back loads D', f' and C' into CAP_DELAY, CAP_GAIN_I and CAP_GAIN_Q,
+replacing any value that software wrote after the arm command, and clears the
+valid state of the capture, so the next alignment needs a new capture, which
+is taken with the new settings. A result that writes nothing back leaves the
+capture valid and the registers as software last wrote them. The outcome of a
+register write between a capture and its alignment is given in the Kohima DPD
+Actuator Interface Specification, section Capture settings and write-back.
 
 *********************
 Results and timing
@@ -339,7 +344,7 @@ Port               Dir    Type                      Description
 ``clk``            in     logic                     Clock
 ``rst_n``          in     logic                     Reset, active low, synchronized by the top
 ``cfg``            in     kcf_dpd_align_cfg_t       Alignment settings
-``cap_cfg``        in     kcf_dpd_cap_cfg_t         Capture settings, for the write-back
+``cap_cfg``        in     kcf_dpd_cap_cfg_t         Settings held by the capture unit since its arm
 ``start``          in     logic                     One cycle, starts an alignment
 ``status``         out    kcf_dpd_align_status_t    Busy, completion pulse and result
 ``write_back``     out    kcf_dpd_write_back_t      One cycle, the composed capture settings

@@ -39,7 +39,8 @@ Gain g              CAP_GAIN_I, _Q      Complex observation gain, Q2.16
 A capture uses the settings as they stand in the cycle of the arm command and
 keeps them until the next arm command. The register unit refuses writes to these
 settings while the unit is armed or capturing, so a write in state Idle takes
-effect at the next arm. After reset the unit holds the reset values of
+effect at the next arm. An alignment composes its write-back with the settings
+that the unit keeps, which are those of the capture being aligned. After reset the unit holds the reset values of
 the register map.
 
 Streams and coincidence
@@ -391,6 +392,7 @@ Port                Dir    Type                     Description
 ``cfg``             in     kcf_dpd_cap_cfg_t        Capture settings
 ``cmd``             in     kcf_dpd_cap_cmd_t        One-cycle arm and trigger commands
 ``clear_valid``     in     logic                    One cycle, clears the valid flag
+``settings``        out    kcf_dpd_cap_cfg_t        Settings taken at the last arm command
 ``status``          out    kcf_dpd_cap_status_t     State, flags and event pulses
 ``rd_req``          in     kcf_dpd_cap_rd_req_t     Capture RAM read request
 ``rd_rsp``          out    kcf_dpd_cap_rd_rsp_t     Capture RAM read response, RD_LAT cycles later

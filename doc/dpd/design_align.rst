@@ -96,6 +96,13 @@ reciprocal components and the metric. The sequence ends well inside the 560
 cycles that the sequencer allows it, and an assertion checks this in every
 run.
 
+The write-back composes with ``cap_cfg``, which the top connects to the
+settings that the capture unit took at its last arm command, not to the
+capture registers. The registers accept writes once a capture has completed,
+and only the held settings match the capture being aligned. The post-processing
+reads ``cap_cfg`` after the full-length pass, and an assertion checks that it
+holds while the unit is busy.
+
 ************
 Timing, area
 ************

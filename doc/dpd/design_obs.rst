@@ -97,7 +97,9 @@ Capture control
 aborted and remembered-trigger flags, and the one-cycle ``done`` and
 ``aborting`` registers. It takes the settings from ``cfg`` at the arm command
 and gives them to the datapath, so a register write can never change a
-running capture. The fill count adds L on every tap move in state Armed and
+running capture. The same held settings leave the unit on ``settings`` for
+the alignment, whose write-back must compose with the settings of the capture
+and not with registers written after it. The fill count adds L on every tap move in state Armed and
 stops once it reaches D + 8.
 
 At the start, a countdown is loaded with Q - 1 + l0. In state Capture it
@@ -126,10 +128,10 @@ Verification
 ************
 
 The unit testbench in ``dv/dpd/unit/obs`` drives the unit in Verilator and
-compares every status output in every cycle, and every read response, with a
-C++ model written from the capture document. The model recomputes the
-coefficients from the Kaiser-windowed sinc with the standard library's
-Bessel function. It does not read the generated table. The model takes its
+compares every status output and the held settings in every cycle, and every
+read response, with a C++ model written from the capture document. The model
+recomputes the coefficients from the Kaiser-windowed sinc with the standard
+library's Bessel function. It does not read the generated table. The model takes its
 lane count from the same define as the RTL, and the testbench does not
 compile when the two differ. The tests ``fill`` and ``window`` also check the
 start and completion cycles of the unit's own status outputs against the
@@ -142,7 +144,8 @@ Test            Content
 identity        Reset settings, software trigger given during the fill
 settings        Eight captures with random D (0, 1, 1023 among them), f,
                 gain and tap, random stalls of both streams before the
-                trigger
+                trigger, and new register values after each capture that
+                the held settings must not take before the next arm
 external        External trigger, with software triggers that are ignored
 marker          TUSER marker, markers during the fill are lost
 level           Level trigger on a quiet signal with rare peaks, starts at
@@ -169,8 +172,8 @@ the table below. Every test passes in both builds with no mismatch.
 =======  =====  =======  ========  ===============  ============
 Build    Seed   Tests    Cycles    Words compared   Mismatches
 =======  =====  =======  ========  ===============  ============
-Large    1      11       219121    151552           0
-Small    2      11       424552    151552           0
+Large    1      11       217627    151552           0
+Small    2      11       427298    151552           0
 =======  =====  =======  ========  ===============  ============
 
 *********
@@ -184,7 +187,7 @@ delay on every port. The results are given in the table below.
 =======  ========  ===========  ==============================  ================
 Build    Cells     Area (um2)   Macros                          Worst slack (ps)
 =======  ========  ===========  ==============================  ================
-Large    65435     20657.2      32 fakeram7_256x32, 4 regfile   436.2
+Large    65449     20655.3      32 fakeram7_256x32, 4 regfile   485.8
 Small    35449     17795.7      32 fakeram7_256x32, 8 regfile   507.9
 =======  ========  ===========  ==============================  ================
 

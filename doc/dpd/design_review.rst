@@ -16,8 +16,9 @@ Method
 
 The architecture of the DPD actuator was read against the requirements before
 any RTL was written, and every fault that a concrete case could show was
-fixed in the architecture. The cases are listed in the table below, with the
-fix that the design carries and the test that covers it. Test names are those
+fixed in the architecture. Case D7 was found later in the design and fixed
+in the same way. The cases are listed in the table below, with the fix that
+the design carries and the test that covers it. Test names are those
 of the top-level DPD test list (``make dpd_test``), and every test runs in
 both builds.
 
@@ -54,4 +55,9 @@ D5    Branch 3 changes from l = e = 2 to l = 0, e = 3      Major     Each beat t
 D6    Bypass cleared before the first beat after reset.    Minor     The block behaves as if every sample before the        reset_history, reset_traffic
       Up to 7 output samples used data and envelope                  first beat after reset were zero.
       history from before the reset.
+D7    Arm and capture with delay D0, fraction f0 and       Major     The capture unit holds the settings of its arm, and    align_settings_changed
+      gain C0, write D1, f1 and C1, then align with                  the write-back composes with those. A register
+      write-back. The write-back composed with the                   write after the capture stays accepted and takes
+      registers and wrote 64 D1 + f1 plus the residual,              effect at the next arm unless a write-back
+      so the next capture was misaligned.                            replaces it.
 ====  ===================================================  ========  =====================================================  ====================================

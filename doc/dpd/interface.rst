@@ -297,6 +297,43 @@ The alignment is specified in the document Kohima DPD Actuator Alignment. It
 covers the correlation, the peak search, the fractional lag, the gain, the
 peak metric, the not-found rules and the write-back.
 
+Capture settings and write-back
+===============================
+
+A capture runs with the values of CAP_DELAY, CAP_GAIN_I and CAP_GAIN_Q that
+stood at its arm command, and the capture unit holds them until the next arm
+command. These are the settings D0, f0 and C0 of the capture. The registers
+refuse writes only while a capture is armed or running and while an
+alignment runs, so software can write them after a capture has completed and
+before its alignment. Such a write is accepted, a read returns the written
+value, and it takes effect at the next arm command.
+
+ALIGN_LAG, ALIGN_GAIN_I and ALIGN_GAIN_Q are residuals against D0, f0 and
+C0. No register shows these settings once software has written new ones, so
+software that composes a result itself, with WRITE_BACK clear, must keep the
+values that it armed the capture with.
+
+A write-back composes the residual of an alignment with D0, f0 and C0 of the
+capture being aligned, never with the register values, as the section
+Write-back of the alignment document gives. A found result with WRITE_BACK
+set loads the composed delay, fraction and gain into CAP_DELAY, CAP_GAIN_I
+and CAP_GAIN_Q, and it replaces any value that software wrote after the arm
+command. The outcome of the requests that meet on these registers is given in
+the table below, where a register write is an accepted write of CAP_DELAY,
+CAP_GAIN_I or CAP_GAIN_Q between a capture and its alignment.
+
+==============================================  ================================================
+Requests that meet                              Outcome
+==============================================  ================================================
+Register write, then a write-back               The write-back composes with D0, f0 and C0 and
+                                                replaces the written values
+Register write, then a not-found alignment      The registers keep the written values, which
+                                                take effect at the next arm command
+Register write, then WRITE_BACK clear           The registers keep the written values
+Write-back and an APB write of the registers    Never in one cycle, because the write is
+                                                refused while ALIGN_BUSY reads 1
+==============================================  ================================================
+
 *********
 Registers
 *********

@@ -276,7 +276,10 @@ DPD Actuator Capture gives. Every field takes any value.
 
 A write-back of an alignment loads CAP_DELAY, CAP_GAIN_I and CAP_GAIN_Q at the
 end of its completion cycle, and a read whose first access cycle is later
-returns the loaded values.
+returns the loaded values. A write to these registers after a capture and
+before its alignment is accepted, and the write-back replaces it, as the
+Kohima DPD Actuator Interface Specification gives in section Capture settings
+and write-back.
 
 CAP_TX[n] and CAP_OBS[n] read word n of the transmit and the observation
 capture, as the capture RAMs hold it. In the large build, word n is lane

@@ -282,6 +282,13 @@ struct Bench {
       error(text);
     }
 
+    // Held settings, which the alignment composes with
+    const Bits held = sample(dut->settings);
+    const Bits want_held = pack_cfg(model.settings());
+    if (held.get(0, 64) != want_held.get(0, 64) || held.get(64, 7) != want_held.get(64, 7)) {
+      error("held settings");
+    }
+
     const Bits response = sample(dut->rd_rsp);
     const bool valid = response.get(2 * BEAT_W, 1) != 0;
     ObsModel::Response due;
@@ -421,6 +428,10 @@ static bool test_settings(Bench& b, std::string& note) {
     b.run(b.uniform(0, 1500));
     b.software_trigger();
     if (!capture_and_read(b)) return false;
+
+    // Register writes after the capture wait for the next arm
+    b.cfg = b.random_cfg(TRIG_SOFTWARE);
+    b.run(b.uniform(1, 200));
   }
   note = "captures " + std::to_string(b.captures);
   return b.captures == rounds;
