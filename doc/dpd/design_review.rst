@@ -15,12 +15,12 @@ Method
 ******
 
 The architecture of the DPD actuator was read against the requirements before
-any RTL was written, and every fault that a concrete case could show was
-fixed in the architecture. Case D7 was found later in the design and fixed
-in the same way. The cases are listed in the table below, with the fix that
-the design carries and the test that covers it. Test names are those
-of the top-level DPD test list (``make dpd_test``), and every test runs in
-both builds.
+any RTL was written, and every fault that a concrete case could show was fixed
+in the architecture. Case D7 was found later in the design and fixed in the
+same way, and cases D8 to D10 came from a review of that fix. The cases are
+listed in the table below, with the fix that the design carries and the test
+that covers it. Test names are those of the top-level DPD test list (``make
+dpd_test``), and every test runs in both builds.
 
 *****
 Cases
@@ -60,4 +60,16 @@ D7    Arm and capture with delay D0, fraction f0 and       Major     The capture
       write-back. The write-back composed with the                   write after the capture stays accepted and takes
       registers and wrote 64 D1 + f1 plus the residual,              effect at the next arm unless a write-back
       so the next capture was misaligned.                            replaces it.
+D8    The same case read against the alignment document,   Minor     The alignment and capture documents and the register   align_settings_changed
+      which took D, f and C from the registers at the                map say that the write-back composes with the
+      write-back, so a model written from it predicted               settings held since the arm and replaces a later
+      64 D1 + f1 plus the residual.                                  write.
+D9    Settings rewritten after the capture, with the       Minor     None needed beyond D7. The tests cover a write-back    align_settings_changed, model cases
+      capture's own settings out of range for the                    out of range by the capture's settings (not found,     align_armed_settings and
+      write-back (D0 = 1020, D1 = 1015), and the same                registers and valid kept), by the rewritten settings   align_armed_out_of_range
+      with write-back off and then on.                               only (found), and write-back off then on.
+D10   Arm with D0 = 300, capture, write D1 = 0, align      Minor     The interface specification states that the results   None (specification only)
+      with write-back off. ALIGN_LAG is relative to 300,             are residuals against the settings of the arm and
+      but no register shows 300 any more.                            that software composing them must keep those
+                                                                     settings.
 ====  ===================================================  ========  =====================================================  ====================================
