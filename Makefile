@@ -62,7 +62,8 @@ $(DPD_BUILDS:%=elab-%): elab-dpd-%: rtl/kcf_dpd_%.f scripts/elab.ys
 # Tests
 # -----------------------------------------------------------------------------
 
-UNIT_DIRS     := dv/unit/detect dv/unit/excess dv/unit/synth dv/unit/fair
+UNIT_DIRS     := dv/unit/detect dv/unit/excess dv/unit/synth dv/unit/fair dv/unit/fft \
+                 dv/unit/band
 DPD_UNIT_DIRS := dv/dpd/unit/env dv/dpd/unit/lut dv/dpd/unit/act dv/dpd/unit/obs \
                  dv/dpd/unit/align
 
@@ -142,6 +143,8 @@ mutant_test:
 	  unit_excess) $(MAKE) --no-print-directory -C dv/unit/excess test_large test_small ;; \
 	  unit_synth)  $(MAKE) --no-print-directory -C dv/unit/synth test_large test_small ;; \
 	  unit_fair)   $(MAKE) --no-print-directory -C dv/unit/fair test_large test_small ;; \
+	  unit_fft)    $(MAKE) --no-print-directory -C dv/unit/fft test_large test_small ;; \
+	  unit_band)   $(MAKE) --no-print-directory -C dv/unit/band test_large test_small ;; \
 	  top_*)       $(MAKE) --no-print-directory test_small TB_JOBS=1 TESTS=$(MUTANT_TEST:top_%=%) && \
 	               $(MAKE) --no-print-directory test_large TESTS=$(MUTANT_TEST:top_%=%) ;; \
 	  unit_dpd_*|dpd_*) \

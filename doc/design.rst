@@ -71,14 +71,21 @@ kcf_synth_dp        Composite pulse arithmetic with the NCO
 kcf_fair            Window measurement, power reports, bank records
 kcf_fair_tap        Input delay line and beat energy beside the output slice
 kcf_fair_acc        Wide sum in 24-bit parts with registered carries
-kcf_fair_split      Carrier split sum of each bank
+kcf_fair_band       Band sums of the injected difference per window
+kcf_band_fold       Tapered fold of one lane's differences
+kcf_band_fft        Streaming 256-point FFT of one lane
+kcf_band_fft_stage  One radix-4 delay-feedback stage of the FFT
+kcf_band_fft_delay  Feedback delay line of an FFT stage
+kcf_band_rotate     Pipelined rotation by a twiddle
+kcf_band_join       Join of two lane spectra into 512 bins
+kcf_band_sum        Bin powers, band membership and window sums
 kcf_fair_loop       Weight loop phases, logarithm and divider
 kcf_fair_loop_dp    Estimate, weight step and commit placement arithmetic
 kcf_fair_operand    Carrier sets, held window record, logarithm operands
 kcf_fair_log        Sequential base-2 logarithm
 kcf_fair_div        Sequential division by a carrier count
 kcf_fair_math       Sequential exponent and reciprocal engine
-kcf_regs            APB register file, shadows and commit
+kcf_regs            APB register file, shadows, commit and carrier bands
 kcf_stats           Per-window statistics and totals
 kcf_ram_1p          One-port RAM wrapper
 kcf_ram_1r1w        One-read-one-write RAM wrapper
@@ -100,6 +107,9 @@ Parameter        Default                 Path
 ``pulse_wr_t``   ``kcf_pulse_wr_t``      kcf_synth_dp to every kcf_cpg_gen
 ``proto_req_t``  ``kcf_proto_req_t``     kcf_regs to kcf_synth
 ``proto_rsp_t``  ``kcf_proto_rsp_t``     kcf_synth to kcf_regs
+``band_diff_t``  ``kcf_band_diff_t``     kcf_fair_tap to kcf_fair_band
+``bands_t``      ``kcf_bands_t``         kcf_regs to kcf_fair_band
+``band_sums_t``  ``kcf_band_sums_t``     kcf_fair_band to kcf_ctrl and kcf_fair
 ===============  ======================  ======================================
 
 ****************
@@ -190,8 +200,9 @@ iterations, misses the overlap of pulses at nearby positions and reads 0.1 to
 line gets the total right but needs about as many register-file bits spread
 over every iteration, changes every kcf_cancel, and misses saturation. The
 measurement at the ports does not depend on how the corrections are computed,
-so changes to the cancellation algorithm leave it valid. The sum is split over
-the carriers by w^2 E of the bank record that the window used.
+so changes to the cancellation algorithm leave it valid. The sum is shared
+among the carriers by the power spectrum of the same differences, in
+proportion to the power in each carrier's band.
 
 A commit or a weight update first normalizes the log weights into linear
 weights in kcf_fair, which takes a fixed number of cycles. kcf_synth then makes
@@ -244,14 +255,12 @@ and its start bit travels with its energy to kcf_fair. There kcf_fair_acc keeps
 the window sum in parts of 24, 24 and 10 bits, and the start bit captures the
 parts and the pending carries through one 34-bit adder into the held D.
 
-kcf_fair_split forms the split sum Q of a bank once the pass has written the
-bank record. It takes one carrier per cycle through the square of the weight
-and two 18 x 18 products with the halves of the energy, sums them in the same
-kind of parts and stores Q about ten cycles later, long before the pass ends.
-kcf_fair copies the record of the ended window's bank in the cycle of the
-window start, and kcf_fair_operand copies it again, with D and L, when the
-update starts, because the next window can end while an update is still
-running.
+kcf_fair copies the enables and budgets of the ended window's bank in the
+cycle of the window start. The band sums of the window stay on their port
+from their done pulse until the next one, so kcf_fair reads F and F_k there
+for the decision and kcf_fair_operand copies them, with D, L and the record,
+when the update starts. The next window can end, and its sums arrive, while an
+update is still running.
 
 kcf_fair_loop steps the weight loop through its phases, carriers and ops and
 runs the logarithm and the divider. kcf_fair_loop_dp holds the window record,
@@ -263,20 +272,94 @@ the op before, so each log sum has settled when it is read. The divider works
 on 28-bit sums, which hold every reachable carrier sum, and starts four cycles
 into its phase. None of this moves a result or an event by a cycle.
 
+Band estimate
+=============
+
+kcf_fair_tap also hands the difference of every pushed beat to kcf_fair_band
+on ``band_diff``, with the beat's start bit and parity, two cycles after the
+push. kcf_fair_band counts the pushed beats, folds the differences of each lane
+into blocks of 256 values, transforms them and sums the bin powers per window,
+in total and per carrier band. The fold and the FFT move only on pushes. The
+join, the powers and the sums run on every cycle and carry a valid bit, so a
+stall delays the sums but never changes them.
+
+kcf_band_fold reads the taper weights and the held word of the beat's position
+in the cycle of the push, forms the four taper products in the next cycle and
+rounds, adds and saturates in the third. It writes the new held word three
+cycles after the read, and the same position is read again only 256 pushes
+later. The held words of one lane fill two 128 x 64 register files. For block
+0 after reset a flag replaces the read word by zero, because nothing has been
+written yet.
+
+kcf_band_fft is a radix-4 single-path delay-feedback FFT of four stages. An
+input taken on a push leaves 269 pushes later, in digit-reversed order with its
+natural bin index and the tag of its block. Its stages are given in the table
+below. Each stage has three feedback lines of a quarter of its length, all
+written on every push. In the first three quarters of a section the lines take
+the input and hand out the outputs y1 to y3 of the section before, and in the
+last quarter the stage hands out y0 and stores y1 to y3. The butterfly rounds
+and saturates as the specification gives, and the stages of length 256, 64 and
+16 then turn output j by twiddle entry j in kcf_band_rotate. The rotator forms
+the product with three multipliers, c(a + b), b(c + s) and a(s - c), which
+gives exactly the result of four, each product in its own stage.
+
+=============  ========  ==================================  ===============
+Stage          Lines     Storage                             Latency, pushes
+=============  ========  ==================================  ===============
+Input          none      36 flops                            1
+256            3 x 64    kcf_ram_1r1w 64 x 108, entry flops  196
+64             3 x 16    flops                               52
+16             3 x 4     flops                               16
+4              3 x 1     flops and output register           4
+Total                                                        269
+=============  ========  ==================================  ===============
+
+Every output of a block depends only on the inputs of that block, so words left
+in the lines before a reset never reach a valid output. In the large build
+kcf_band_join
+turns the second lane's bin k by W_512^k in kcf_band_rotate, four cycles, and
+forms the half sum and half difference in the fifth. kcf_band_sum squares each
+component in one stage and adds the squares alone in the next, then adds the
+powers to the total and to every band that holds the bin, in kcf_fair_acc parts
+of 24, 24 and 4 bits.
+
+The bands are latched when a window starts, already converted to ranges of
+signed bin indices, ceil(low / S) to ceil(high / S) with S the bin spacing, so
+the membership test compares 12-bit indices. Each block takes a copy of its
+window's ranges into a ring of three when it starts, and its bins look up that
+copy by the slot number in their tag. The last bin of a block leaves 524 pushes
+after the block's first beat, well before the ring slot is written again 768
+pushes later, so windows of any length keep their own bands.
+
+Each block range keeps a record of the window starts in it, the parity of its
+block's window and the empty flags of that window's bands. The tag of the next
+block tells the sums to capture and restart at its first bin when the range
+ended a window. The record fires on the push at position 47 of the block range
+two ranges later, which is beat 256h + 255 + K_B with K_B = 304, and the done
+pulse then waits 28 cycles so that it comes exactly C_B = 32 cycles after the
+output push of that beat. The capture precedes the done by at least 34 pushes
+and 18 cycles, so K_B and C_B stay fixed while the FFT latency stays below 304
+pushes. A range that ends several windows gives one done per cycle after the
+first, each with zero sums, which needs at most 256 cycles and ends before the
+next range can fire.
+
 **********
 Memories
 **********
 
 The memories of the large build are listed in the table below. The small
 build has the same kinds with 48 pulse memories, two delay-line register files,
-two register files for the input delay of the energy measurement and an 8-slot
-prototype memory.
+two register files for the input delay of the energy measurement, two for the
+held values of the band fold, two for the delay lines of the band FFT and an
+8-slot prototype memory.
 
 ========================  =====  ===============  ==========================
 Memory                    Count  Size             Wrapper
 ========================  =====  ===============  ==========================
 Pulse taps                96     256 x 32         kcf_ram_1p
 Delay line                6      128 x 64         kcf_ram_1r1w
+Band fold, held values    4      128 x 64         kcf_ram_1r1w
+Band FFT delay lines      4      128 x 64         kcf_ram_1r1w
 Input delay, energy       4      128 x 64         kcf_ram_1r1w
 Prototype                 1      2048 x 32        kcf_ram_1p
 ========================  =====  ===============  ==========================

@@ -162,8 +162,8 @@ Reset returns the block to the following state:
   has built one,
 * every generator is idle, every reservation is released, and the log weights
   are zero,
-* the injected energy and length of the window in progress are cleared, and
-  no update is pending,
+* the injected energy, length and band sums of the window in progress are
+  cleared, and no update is pending,
 * the pipeline behaves as if every sample before the first beat after reset
   were zero, so no sample, peak or pulse from before the reset reaches the
   output.
@@ -416,6 +416,15 @@ Carrier weights
 ***************
 
 .. include:: numerics_fair.rst
+
+*************
+Band estimate
+*************
+
+The band sums F and F_k of the carrier weights are measured from the
+difference of the delay-matched input and the output as given below.
+
+.. include:: numerics_band.rst
 
 *********
 Registers

@@ -15,14 +15,15 @@ Every other carrier has a linear weight of zero. Reset sets every log weight
 and every linear weight to zero.
 
 Once per window the block estimates the EVM that the cancellation pulses gave
-each carrier from the energy that it injected, moves the log weights so that the ratios of EVM to budget become
-equal, normalizes the weights and builds the next pulse from them. A commit
-places the log weights for the committed table and then normalizes them in the
-same way. Every quantity below is an integer. The shift x >> n is arithmetic
-and rounds toward minus infinity, div(x, n) is x / n truncated toward zero with
-div(x, 0) = 0, and clamp(x) = min(max(x, FLOOR), CEILING) with FAIR_FLOOR and
-FAIR_CEILING read as signed Q5.11 values, so the ceiling wins when the floor
-is above it.
+each carrier from the energy that it injected and the share of that energy
+that lies in the carrier's band. It moves the log weights so that the ratios
+of EVM to budget become equal, normalizes the weights and builds the next
+pulse from them. A commit places the log weights for the committed table and
+then normalizes them in the same way. Every quantity below is an integer. The
+shift x >> n is arithmetic and rounds toward minus infinity, div(x, n) is
+x / n truncated toward zero with div(x, 0) = 0, and
+clamp(x) = min(max(x, FLOOR), CEILING) with FAIR_FLOOR and FAIR_CEILING read
+as signed Q5.11 values, so the ceiling wins when the floor is above it.
 
 Window measurement
 ==================
@@ -76,26 +77,30 @@ A window is measured when its context has a valid bank and its enable bit set.
 Windows that are not measured change no weight, no estimate and no flag of
 this section.
 
+Band energy
+-----------
+
+The block also measures where in frequency the injected difference lies. It
+forms the power spectrum of the differences dI + j dQ in blocks of output
+beats and sums, for every window, the power F over all bins of the window's
+blocks and the power F_k over the bins that belong to the band of carrier k.
+The band of an enabled carrier is formed from its offset and SLOT_WIDTH of its
+slot. The blocks, the bins, the bands, the sums and the cycle from which F and
+F_k of a window are known are specified with the band measurement, where an
+empty band is also defined. A SLOT_WIDTH write never changes the bands of a
+window, because a write to a slot that an enabled carrier of the table in
+force uses is refused.
+
 Bank records
 ------------
 
-Every pass records, for each carrier, the enable bit, the linear weight,
-SLOT_ENERGY of the carrier's slot and the budget. The enable bit, slot and
-budget come from the table that the pass builds from, which is the committed
-table while a commit is pending and the table in force otherwise. The weight
-is CAR_WEIGHT in the cycle in which the pass starts. The pass also records the
-split sum
-
-  Q = sum over the carriers k enabled in the record of ((w_k w_k) >> 17) E_k,
-
-an unsigned integer below 2^41 with LSB 2^-33.
-
-When a window ends, the record of the bank that it used is copied, and the
-update of that window takes the copy, with D and L, when it starts. A bank is
-never written while a window uses it, so the copy holds the weights and
-energies that the window's pulse was built from. This includes the first
-window of a swap, which is measured with the record of the new bank. Below,
-w_k, E_k, B_k and Q are the values of this copy.
+Every pass records, for each carrier, the enable bit and the budget of the
+table that the pass builds from, which is the committed table while a commit
+is pending and the table in force otherwise. When a window ends, the record of
+the bank that it used is copied. A bank is never written while a window uses
+it, so the copy holds the table that the window's pulse was built from. This
+includes the first window of a swap, which is measured with the record of the
+new bank. Below, the enable bits and B_k are the values of this copy.
 
 Power reports
 =============
@@ -160,50 +165,48 @@ Start and events
 ----------------
 
 The update of a measured window is decided in the first cycle d in which D is
-known and the report of the window is decided. In cycle d + 1 one of the
-following events is signalled, and the FLAGS bit is set from cycle d + 2.
+known, F and F_k are known and the report of the window is decided. In cycle
+d + 1 the following events are signalled, each under its condition, and the
+FLAGS bit is set from cycle d + 2.
 
 * MISSING_REPORT when the report is missing.
-* QUIET_WINDOW when the report is present and D = 0.
+* QUIET_WINDOW when the report is present and D = 0 or F = 0.
 * ZERO_POWER when the report is present and a carrier enabled in the table in
-  force has P_k = 0. This event can come with QUIET_WINDOW or with an update.
+  force has P_k = 0.
+* EMPTY_BAND when the report is present and a carrier that has a band among
+  the window's bands has an empty band.
 
-A missing report or D = 0 holds every estimate and every weight. Otherwise the
-update starts in the first cycle u from d + 1 on in which no commit request is
-made and no update, commit or normalization is running. An update that has not
-started when the next window starts is dropped.
+ZERO_POWER and EMPTY_BAND can come with QUIET_WINDOW, with each other or with
+an update. A missing report, D = 0 or F = 0 holds every estimate and every
+weight. Otherwise the update starts in the first cycle u from d + 1 on in
+which no commit request is made and no update, commit or normalization is
+running. It takes D, L, F, F_k and the copied record in cycle u, so a later
+window can end and complete its sums while the update runs. An update that
+has not started when the next window starts is dropped.
 
 Estimate
 --------
 
-The injected energy is shared among the carriers in proportion to w_k^2 E_k,
-which is the part of the composite pulse's energy that lands on carrier k. An
-estimate is made for the measured carriers, which are enabled in the record
-and have w_k, E_k and P_k all nonzero, provided that Q is nonzero. With
-lambda = 1 in the large build and lambda = 0 in the small build, the estimate
-and the EVM-to-budget ratio of a measured carrier are
+Carrier k is charged with the part D F_k / F of the injected energy that lies
+in its band. An estimate is made for the measured carriers, which are enabled
+in the record and have P_k and F_k nonzero. With lambda = 1 in the large build
+and lambda = 0 in the small build, the estimate and the EVM-to-budget ratio of
+a measured carrier are
 
-  X     = lg(D) - lg(L) - lg(Q) - 2^16 (17 + lambda),
-  V_k   = X + 2 lg(w_k) + lg(E_k) - lg(P_k),
+  X     = lg(D) - lg(L) - lg(F) - 2^16 lambda,
+  V_k   = X + lg(F_k) - lg(P_k),
   rho_k = V_k - 2 lg(B_k) + 2^16 32.
 
-V_k is log2 of EVM_k^2 = D w_k^2 E_k / (L P_k Q) with LSB 2^-16, where the
-length is counted in samples and the constants remove the scalings of D, w,
-E, P, Q and the lanes. rho_k is log2 of EVM_k^2 / B_k^2. CAR_EVM of every
-measured carrier becomes sat16((V_k + 128) >> 8), where sat16 limits to the
-range -32768 to 32767. CAR_EVM of the other carriers is kept. The estimates
-are written even while a commit is pending.
+V_k is log2 of EVM_k^2 = D F_k / (F L 2^lambda P_k) with LSB 2^-16, where
+L 2^lambda is the length in samples. D and P_k have the same LSB, and so do F
+and F_k. rho_k is log2 of EVM_k^2 / B_k^2. CAR_EVM of every measured carrier
+becomes sat16((V_k + 128) >> 8), where sat16 limits to the range -32768 to
+32767. CAR_EVM of the other carriers is kept. The estimates are written even
+while a commit is pending.
 
-Note that a carrier that reports zero power is not measured but stays in Q,
-because it still receives its share of the injected energy.
-
-D also holds the energy that the pulses put between and beside the carriers,
-in the transition bands of the prototypes, and the shares add up to D, so
-that energy is charged to the carriers. The estimate is therefore high by the
-ratio of the whole to the in-band energy of the pulse. With one carrier the
-ratio is that of its prototype. The fair_estimate test on the model alone
-(``+estimate=4``) measures it at 0.08 dB for a 60 MHz carrier and 0.28 dB for
-a 20 MHz carrier in the large build.
+Note that a carrier that reports zero power is not measured, but its band
+energy still counts in F. Energy that the pulses put between and beside the
+carriers counts in F and in no F_k, so it is charged to no carrier.
 
 Controller
 ----------
@@ -339,8 +342,8 @@ below, with K the number of carriers of the build.
 Interval                                      Formula      Large  Small
 ============================================  ===========  =====  =====
 Enables from a window start to D, N           latency      480    478
-Update start to new CAR_EVM, C_E              62 + 81 K    710    386
-Update start to new weights, C_U              180 + 119 K  1132   656
+Update start to new CAR_EVM, C_E              62 + 61 K    550    306
+Update start to new weights, C_U              180 + 99 K   972    576
 Commit request to new weights, C_N            155 + 136 K  1243   699
 ============================================  ===========  =====  =====
 
@@ -380,10 +383,11 @@ backpressure, unless a commit intervenes.
 Loop dynamics
 =============
 
-D, L and Q are common to all carriers, so they cancel in rho_k - mid, and the
-balance that the loop reaches depends only on the weights, energies, powers
-and budgets. Near that balance rho_k - mid changes by 2 for every unit of log
-weight. The pulse built from the update of window n is first used in window
+D, L and F are common to all carriers, so they cancel in rho_k - mid, and the
+balance that the loop reaches depends only on the band energies, powers and
+budgets. When the noise in a carrier's band comes from its own part of the
+pulse, rho_k - mid changes by 2 for every unit of log weight near that
+balance. The pulse built from the update of window n is first used in window
 n + 2, so a deviation of the log weights obeys x(n + 1) = x(n) - 2 mu x(n - 1).
 The reset value of FAIR_STEP, mu = 1/8, puts both roots of z^2 - z + 2 mu at
 0.5, which is the fastest response without overshoot. A larger step overshoots
@@ -391,15 +395,18 @@ with roots of magnitude sqrt(2 mu), and a step of 1/2 or more is unstable.
 With the reset value, four carriers with powers spanning 10 dB and budgets
 spanning 2:1 start from equal weights with a spread of up to 5.3 in rho, and
 the recursion brings it below 0.4, which is a ratio of 1.15 in EVM to budget,
-within eight windows of the first measured window.
+within eight windows of the first measured window. Noise that leaks into a
+band from a neighbouring carrier lowers the gain g below 2, and the recursion
+x(n + 1) = x(n) - g mu x(n - 1) then settles more slowly, still without
+overshoot.
 
 Prototype energy
 ================
 
 SLOT_ENERGY of a slot holds the in-band energy of one phase of its prototype
 at the sample rate, for the occupied bandwidth B of the carrier that uses the
-slot. With Fs the sample rate, p(0) = 1, p(-v) = p(v) and the coefficients p(v)
-as stored in Q1.15,
+slot. Only the commit placement uses it. With Fs the sample rate, p(0) = 1,
+p(-v) = p(v) and the coefficients p(v) as stored in Q1.15,
 
   E = round( 2^16 (1/2) sum over u and v from -255 to 255 of p(u) p(v) beta sinc(beta (u - v)) ),
 
@@ -407,6 +414,6 @@ where beta = B / (2 Fs) and sinc(x) = sin(pi x) / (pi x). This is half of the
 energy of the prototype at twice the sample rate within the band from -B/2 to
 B/2, which is the part of a pulse that lands on the carrier's subcarriers. The
 block uses the register value as written. With beta = 1 the sum gives the whole
-energy of one phase instead, which shifts both the split of D and the balance
-between carriers of different widths by the ratio of whole to in-band energy
+energy of one phase instead, which shifts the log weight that a commit places
+for carriers of different widths by the ratio of whole to in-band energy
 (about 0.3 dB for a 20 MHz carrier in the large build).

@@ -78,6 +78,7 @@ Address       Name                 Type    Reset          Content
 0x204 + 16k   ACT_CONFIG[k]        RO      0              Enable and slot in force
 0x208 + 16k   ACT_BUDGET[k]        RO      0x1000         Budget in force
 0x300 + 4s    SLOT_ENERGY[s]       RW      0              Bits 23 to 0 in-band energy, LSB 2^-16
+0x340 + 4s    SLOT_WIDTH[s]        RW      0              Bits 15 to 0 occupied width, Fs / 2^16
 0x400 + 16k   CAR_POWER[k]         RO      0              Last reported power, LSB 2^-30
 0x404 + 16k   CAR_EVM[k]           RO      0              Bits 15 to 0 EVM estimate, log2 of EVM^2,
                                                           Q8.8 signed
@@ -128,11 +129,15 @@ Bit    Flag                Set when
 0      OVERRUN             A window started while a build was in progress
 1      MISSING_REPORT      A weight update found no complete power report
 2      ZERO_POWER          A report gave zero power for an enabled carrier
-3      PROTO_REFUSED       A prototype or energy write to a slot in use was refused
+3      PROTO_REFUSED       A prototype, energy or width write to a slot in use was
+                           refused
 4      SIDEBAND_INDEX      A power report beat had a carrier index beyond the build
 5      SHORT_WINDOW        A marker entered the pipeline fewer than 8192 beats into
                            a window
-6      QUIET_WINDOW        A weight update found no injected energy in its window
+6      QUIET_WINDOW        A weight update found no injected energy in its window,
+                           or none in its band spectrum
+7      EMPTY_BAND          A weight update found an enabled carrier whose band holds
+                           no bin centre
 =====  ==================  =========================================================
 
 Commit
@@ -175,9 +180,10 @@ it.
 
 PROTO_ADDR selects a slot and a word. Every access to PROTO_DATA that does not
 return ``pslverr`` increments the word field, wrapping from 127 to 0 within the
-slot. A write to PROTO_DATA or SLOT_ENERGY for a slot that an enabled carrier
-of the table in force, of the shadow table or of the build in progress uses
-returns ``pslverr``, changes nothing and sets FLAGS.PROTO_REFUSED. A slot
+slot. A write to PROTO_DATA, SLOT_ENERGY or SLOT_WIDTH for a slot that an
+enabled carrier of the table in force, of the shadow table or of the build in
+progress uses returns ``pslverr``, changes nothing and sets
+FLAGS.PROTO_REFUSED. A slot
 number beyond the build in PROTO_ADDR is refused the same way on any access to
 PROTO_DATA, and such a read returns zero.
 
@@ -206,6 +212,9 @@ or a test must not depend on it.
 Events in one cycle                           Outcome
 ============================================  =================================================
 A flag's event and a write of 1 to that flag  The flag stays set
+A SLOT_WIDTH write and a window start, with   The write is refused or accepted exactly as a
+or without a commit taking effect             SLOT_ENERGY write to the same slot would be. An
+                                              accepted write changes no band of any window
 STATS_CLEAR and a publication                 The _LAST registers take the published counts,
                                               and the _TOTAL registers and WINDOW_COUNT clear
 A window start and STATUS.PULSE_READY rising  Order free: this window or the next takes the pulse

@@ -7,7 +7,8 @@ module kcf_ctrl #(
     parameter kcf_pkg::kcf_cfg_t CFG         = kcf_pkg::KCF_CFG,
     parameter type               proto_req_t = kcf_pkg::kcf_proto_req_t,
     parameter type               proto_rsp_t = kcf_pkg::kcf_proto_rsp_t,
-    parameter type               pulse_wr_t  = kcf_pkg::kcf_pulse_wr_t
+    parameter type               pulse_wr_t  = kcf_pkg::kcf_pulse_wr_t,
+    parameter type               band_sums_t = kcf_pkg::kcf_band_sums_t
 ) (
     input  logic                                                               clk,
     input  logic                                                               rst_n,
@@ -19,6 +20,7 @@ module kcf_ctrl #(
     input  logic                  [ CFG.iterations-1:0][                  1:0] bank_busy,
     output pulse_wr_t                                                          pulse_wr,
     input  kcf_pkg::kcf_inject_t                                               inject,
+    input  band_sums_t                                                         band_sums,
     input  logic                                                               pwr_valid,
     output logic                                                               pwr_ready,
     input  kcf_pkg::kcf_pwr_t                                                  pwr,
@@ -51,7 +53,8 @@ module kcf_ctrl #(
     output logic                                                               evt_zero_power,
     output logic                                                               evt_sideband_index,
     output logic                                                               evt_short_window,
-    output logic                                                               evt_quiet_window
+    output logic                                                               evt_quiet_window,
+    output logic                                                               evt_empty_band
 );
 
   import kcf_pkg::*;
@@ -161,7 +164,8 @@ module kcf_ctrl #(
   );
 
   kcf_fair #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .band_sums_t(band_sums_t)
   ) u_fair (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -179,6 +183,7 @@ module kcf_ctrl #(
       .pass_bank         (pass_bank),
       .bank_weight       (bank_weight),
       .inject            (inject),
+      .band_sums         (band_sums),
       .fairctl           (fairctl),
       .slot_energy       (slot_energy),
       .pwr_valid         (pwr_valid),
@@ -191,7 +196,8 @@ module kcf_ctrl #(
       .evt_missing_report(evt_missing_report),
       .evt_zero_power    (evt_zero_power),
       .evt_sideband_index(evt_sideband_index),
-      .evt_quiet_window  (evt_quiet_window)
+      .evt_quiet_window  (evt_quiet_window),
+      .evt_empty_band    (evt_empty_band)
   );
 
   // ---------------------------------------------------------------------------

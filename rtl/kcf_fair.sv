@@ -4,7 +4,8 @@
 // =============================================================================
 
 module kcf_fair #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG         = kcf_pkg::KCF_CFG,
+    parameter type               band_sums_t = kcf_pkg::kcf_band_sums_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +23,7 @@ module kcf_fair #(
     input logic pass_bank,
     output logic [1:0][CFG.carriers-1:0][kcf_pkg::WEIGHT_W-1:0] bank_weight,
     input kcf_pkg::kcf_inject_t inject,
+    input band_sums_t band_sums,
     input kcf_pkg::kcf_fairctl_t fairctl,
     input logic [CFG.slots-1:0][kcf_pkg::ENERGY_W-1:0] slot_energy,
     input logic pwr_valid,
@@ -34,7 +36,8 @@ module kcf_fair #(
     output logic evt_missing_report,
     output logic evt_zero_power,
     output logic evt_sideband_index,
-    output logic evt_quiet_window
+    output logic evt_quiet_window,
+    output logic evt_empty_band
 );
 
   import kcf_pkg::*;
@@ -45,10 +48,8 @@ module kcf_fair #(
 
   localparam int unsigned CARRIERS = CFG.carriers;
   localparam int unsigned CAR_W = $clog2(CARRIERS);
-  localparam int unsigned SLOT_BITS = $clog2(CFG.slots);
   localparam int unsigned D_W = 58;
   localparam int unsigned LEN_W = 24;
-  localparam int unsigned SPLIT_W = 44;
 
   localparam int unsigned DEADLINE = 1024;
   localparam int unsigned SINCE_W = $clog2(DEADLINE + 2);
@@ -107,7 +108,6 @@ module kcf_fair #(
   logic         [CARRIERS-1:0][WEIGHT_W-1:0]               weight_q;
 
   logic         [         1:0][CARRIERS-1:0]               bank_enable_q;
-  logic         [         1:0][CARRIERS-1:0][ENERGY_W-1:0] bank_energy_q;
   logic         [         1:0][CARRIERS-1:0][BUDGET_W-1:0] bank_budget_q;
 
   kcf_carrier_t [CARRIERS-1:0]                             source;
@@ -119,33 +119,15 @@ module kcf_fair #(
     if (!rst_n) begin
       bank_enable_q <= '0;
       bank_weight   <= '0;
-      bank_energy_q <= '0;
       bank_budget_q <= '0;
     end else if (pass_start) begin
       for (int k = 0; k < CARRIERS; k++) begin
         bank_enable_q[pass_bank][k] <= source[k].enable;
         bank_weight[pass_bank][k]   <= weight_q[k];
-        bank_energy_q[pass_bank][k] <= slot_energy[source[k].slot[SLOT_BITS-1:0]];
         bank_budget_q[pass_bank][k] <= source[k].budget;
       end
     end
   end
-
-  logic [1:0][SPLIT_W-1:0] bank_split;
-
-  kcf_fair_split #(
-      .CFG    (CFG),
-      .SPLIT_W(SPLIT_W)
-  ) u_split (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .pass_start (pass_start),
-      .pass_bank  (pass_bank),
-      .bank_enable(bank_enable_q),
-      .bank_weight(bank_weight),
-      .bank_energy(bank_energy_q),
-      .bank_split (bank_split)
-  );
 
   // The record is copied when the window ends. Its bank is still in use then,
   // while a pass may rewrite it before the injected energy is complete. The
@@ -153,11 +135,11 @@ module kcf_fair #(
   logic                              measured_q;
   logic [   LEN_W-1:0]               hold_length_q;
   logic [CARRIERS-1:0]               hold_enable_q;
-  logic [CARRIERS-1:0][WEIGHT_W-1:0] hold_weight_q;
-  logic [CARRIERS-1:0][ENERGY_W-1:0] hold_energy_q;
   logic [CARRIERS-1:0][BUDGET_W-1:0] hold_budget_q;
-  logic [ SPLIT_W-1:0]               hold_split_q;
   logic                              sum_ready_q;
+  logic                              band_known_q;
+  logic                              band_done;
+  logic                              band_known;
   logic                              pair;
   logic                              ended_bank;
 
@@ -168,19 +150,14 @@ module kcf_fair #(
       measured_q    <= 1'b0;
       hold_length_q <= '0;
       hold_enable_q <= '0;
-      hold_weight_q <= '0;
-      hold_energy_q <= '0;
       hold_budget_q <= '0;
-      hold_split_q  <= '0;
       capture_q     <= 1'b0;
       sum_ready_q   <= 1'b0;
+      band_known_q  <= 1'b0;
     end else begin
       if (en && window_start) begin
         hold_enable_q <= bank_enable_q[ended_bank];
-        hold_weight_q <= bank_weight[ended_bank];
-        hold_energy_q <= bank_energy_q[ended_bank];
         hold_budget_q <= bank_budget_q[ended_bank];
-        hold_split_q  <= bank_split[ended_bank];
       end
 
       capture_q <= inject.start;
@@ -196,8 +173,19 @@ module kcf_fair #(
       end else if (pair) begin
         sum_ready_q <= 1'b0;
       end
+
+      if (en && window_start) begin
+        band_known_q <= 1'b0;
+      end else if (band_done) begin
+        band_known_q <= 1'b1;
+      end
     end
   end
+
+  // The band sums of the ended window stay on the port until the next done,
+  // which comes only after the next window start has dropped any update.
+  assign band_done  = band_sums.done && band_sums.win == ended_q;
+  assign band_known = band_known_q || band_done;
 
   // ---------------------------------------------------------------------------
   // Power reports
@@ -274,6 +262,7 @@ module kcf_fair #(
 
   logic decided;
   logic present;
+  logic quiet;
   logic zero_power;
   logic pending_q;
   logic loop_busy;
@@ -284,7 +273,8 @@ module kcf_fair #(
 
   assign decided = after_q || got_q;
   assign present = after_q ? closed_q : got_q;
-  assign pair    = sum_ready_q && decided;
+  assign pair    = sum_ready_q && band_known && decided;
+  assign quiet   = injected == '0 || band_sums.total == '0;
 
   always_comb begin
     zero_power = 1'b0;
@@ -304,14 +294,16 @@ module kcf_fair #(
       evt_missing_report <= 1'b0;
       evt_quiet_window   <= 1'b0;
       evt_zero_power     <= 1'b0;
+      evt_empty_band     <= 1'b0;
     end else begin
       evt_missing_report <= pair && measured_q && !present;
-      evt_quiet_window   <= pair && measured_q && present && injected == '0;
+      evt_quiet_window   <= pair && measured_q && present && quiet;
       evt_zero_power     <= pair && measured_q && present && zero_power;
+      evt_empty_band     <= pair && measured_q && present && band_sums.empty != '0;
 
       if (en && window_start) begin
         pending_q <= 1'b0;
-      end else if (pair && measured_q && present && injected != '0) begin
+      end else if (pair && measured_q && present && !quiet) begin
         pending_q <= 1'b1;
       end else if (start_update) begin
         pending_q <= 1'b0;
@@ -333,10 +325,9 @@ module kcf_fair #(
   logic [CARRIERS-1:0]             loop_old;
 
   kcf_fair_loop #(
-      .CFG    (CFG),
-      .D_W    (D_W),
-      .SPLIT_W(SPLIT_W),
-      .LEN_W  (LEN_W)
+      .CFG  (CFG),
+      .D_W  (D_W),
+      .LEN_W(LEN_W)
   ) u_loop (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -345,10 +336,9 @@ module kcf_fair #(
       .injected    (injected),
       .beats       (hold_length_q),
       .rec_enable  (hold_enable_q),
-      .rec_weight  (hold_weight_q),
-      .rec_energy  (hold_energy_q),
       .rec_budget  (hold_budget_q),
-      .rec_split   (hold_split_q),
+      .band_total  (band_sums.total),
+      .band_energy (band_sums.band),
       .power       (snapshot_q),
       .table_active(table_active),
       .table_shadow(table_shadow),
@@ -448,6 +438,9 @@ module kcf_fair #(
 
   a_update_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_update |-> !loop_busy && !math_live_q);
+
+  a_sums_held :
+  assert property (@(posedge clk) disable iff (!rst_n) band_sums.done |-> !pending_q);
 
   a_request_not_commit :
   assert property (@(posedge clk) disable iff (!rst_n) update_request |-> !commit_open);

@@ -4,39 +4,37 @@
 // =============================================================================
 
 module kcf_fair_loop #(
-    parameter kcf_pkg::kcf_cfg_t CFG     = kcf_pkg::KCF_CFG,
-    parameter int unsigned       D_W     = 58,
-    parameter int unsigned       LEN_W   = 24,
-    parameter int unsigned       SPLIT_W = 44
+    parameter kcf_pkg::kcf_cfg_t CFG   = kcf_pkg::KCF_CFG,
+    parameter int unsigned       D_W   = 58,
+    parameter int unsigned       LEN_W = 24
 ) (
-    input  logic                                                            clk,
-    input  logic                                                            rst_n,
-    input  logic                                                            start_update,
-    input  logic                                                            start_commit,
-    input  logic                  [         D_W-1:0]                        injected,
-    input  logic                  [       LEN_W-1:0]                        beats,
-    input  logic                  [CFG.carriers-1:0]                        rec_enable,
-    input  logic                  [CFG.carriers-1:0][kcf_pkg::WEIGHT_W-1:0] rec_weight,
-    input  logic                  [CFG.carriers-1:0][kcf_pkg::ENERGY_W-1:0] rec_energy,
-    input  logic                  [CFG.carriers-1:0][kcf_pkg::BUDGET_W-1:0] rec_budget,
-    input  logic                  [     SPLIT_W-1:0]                        rec_split,
-    input  logic                  [CFG.carriers-1:0][   kcf_pkg::PWR_W-1:0] power,
-    input  kcf_pkg::kcf_carrier_t [CFG.carriers-1:0]                        table_active,
-    input  kcf_pkg::kcf_carrier_t [CFG.carriers-1:0]                        table_shadow,
-    input  logic                  [   CFG.slots-1:0][kcf_pkg::ENERGY_W-1:0] slot_energy,
-    input  logic                                                            commit_open,
-    input  kcf_pkg::kcf_fairctl_t                                           fairctl,
-    input  logic                  [CFG.carriers-1:0][  kcf_pkg::LOGW_W-1:0] logw,
-    output logic                                                            busy,
-    output logic                                                            update_full,
-    output logic                                                            evm_write,
-    output logic                  [CFG.carriers-1:0]                        evm_mask,
-    output logic                  [CFG.carriers-1:0][   kcf_pkg::EVM_W-1:0] evm,
-    output logic                                                            done,
-    output logic                                                            norm,
-    output logic                  [CFG.carriers-1:0][  kcf_pkg::LOGW_W-1:0] logw_out,
-    output logic                  [CFG.carriers-1:0]                        use_mask,
-    output logic                  [CFG.carriers-1:0]                        old_mask
+    input  logic                                                                     clk,
+    input  logic                                                                     rst_n,
+    input  logic                                                                     start_update,
+    input  logic                                                                     start_commit,
+    input  logic                  [                D_W-1:0]                          injected,
+    input  logic                  [              LEN_W-1:0]                          beats,
+    input  logic                  [       CFG.carriers-1:0]                          rec_enable,
+    input  logic                  [       CFG.carriers-1:0][  kcf_pkg::BUDGET_W-1:0] rec_budget,
+    input  logic                  [kcf_pkg::BAND_SUM_W-1:0]                          band_total,
+    input  logic                  [       CFG.carriers-1:0][kcf_pkg::BAND_SUM_W-1:0] band_energy,
+    input  logic                  [       CFG.carriers-1:0][     kcf_pkg::PWR_W-1:0] power,
+    input  kcf_pkg::kcf_carrier_t [       CFG.carriers-1:0]                          table_active,
+    input  kcf_pkg::kcf_carrier_t [       CFG.carriers-1:0]                          table_shadow,
+    input  logic                  [          CFG.slots-1:0][  kcf_pkg::ENERGY_W-1:0] slot_energy,
+    input  logic                                                                     commit_open,
+    input  kcf_pkg::kcf_fairctl_t                                                    fairctl,
+    input  logic                  [       CFG.carriers-1:0][    kcf_pkg::LOGW_W-1:0] logw,
+    output logic                                                                     busy,
+    output logic                                                                     update_full,
+    output logic                                                                     evm_write,
+    output logic                  [       CFG.carriers-1:0]                          evm_mask,
+    output logic                  [       CFG.carriers-1:0][     kcf_pkg::EVM_W-1:0] evm,
+    output logic                                                                     done,
+    output logic                                                                     norm,
+    output logic                  [       CFG.carriers-1:0][    kcf_pkg::LOGW_W-1:0] logw_out,
+    output logic                  [       CFG.carriers-1:0]                          use_mask,
+    output logic                  [       CFG.carriers-1:0]                          old_mask
 );
 
   import kcf_pkg::*;
@@ -67,37 +65,36 @@ module kcf_fair_loop #(
   localparam int unsigned CYC_W = LOOP_CYC_W;
 
   typedef struct packed {
-    kcf_operand_e   operand;
-    kcf_loop_coef_e first;
-    kcf_loop_coef_e second;
+    kcf_log_operand_e operand;
+    kcf_loop_coef_e   first;
+    kcf_loop_coef_e   second;
   } op_t;
 
   function automatic op_t op_of(kcf_loop_phase_e phase, logic [LOOP_OP_W-1:0] index);
     op_t op;
-    op = '{operand: OPD_INJECTED, first: COEF_ZERO, second: COEF_ZERO};
+    op = '{operand: LOG_INJECTED, first: COEF_ZERO, second: COEF_ZERO};
     unique case (phase)
       U_COMMON: begin
         unique case (index)
-          3'd0:    op = '{operand: OPD_INJECTED, first: COEF_PLUS, second: COEF_ZERO};
-          3'd1:    op = '{operand: OPD_BEATS, first: COEF_MINUS, second: COEF_ZERO};
-          default: op = '{operand: OPD_SPLIT, first: COEF_MINUS, second: COEF_ZERO};
+          3'd0:    op = '{operand: LOG_INJECTED, first: COEF_PLUS, second: COEF_ZERO};
+          3'd1:    op = '{operand: LOG_BEATS, first: COEF_MINUS, second: COEF_ZERO};
+          default: op = '{operand: LOG_TOTAL, first: COEF_MINUS, second: COEF_ZERO};
         endcase
       end
       U_CARRIER: begin
         unique case (index)
-          3'd0:    op = '{operand: OPD_WEIGHT, first: COEF_PLUS2, second: COEF_ZERO};
-          3'd1:    op = '{operand: OPD_ENERGY, first: COEF_PLUS, second: COEF_ZERO};
-          3'd2:    op = '{operand: OPD_POWER, first: COEF_MINUS, second: COEF_ZERO};
-          default: op = '{operand: OPD_BUDGET, first: COEF_MINUS2, second: COEF_ZERO};
+          3'd0:    op = '{operand: LOG_BAND, first: COEF_PLUS, second: COEF_ZERO};
+          3'd1:    op = '{operand: LOG_POWER, first: COEF_MINUS, second: COEF_ZERO};
+          default: op = '{operand: LOG_BUDGET, first: COEF_MINUS2, second: COEF_ZERO};
         endcase
       end
       C_CARRIER: begin
         unique case (index)
-          3'd0:    op = '{operand: OPD_POWER, first: COEF_PLUS, second: COEF_PLUS};
-          3'd1:    op = '{operand: OPD_BUDGET_OLD, first: COEF_PLUS2, second: COEF_ZERO};
-          3'd2:    op = '{operand: OPD_ENERGY_OLD, first: COEF_MINUS, second: COEF_ZERO};
-          3'd3:    op = '{operand: OPD_BUDGET_NEW, first: COEF_ZERO, second: COEF_PLUS2};
-          default: op = '{operand: OPD_ENERGY_NEW, first: COEF_ZERO, second: COEF_MINUS};
+          3'd0:    op = '{operand: LOG_POWER, first: COEF_PLUS, second: COEF_PLUS};
+          3'd1:    op = '{operand: LOG_BUDGET_OLD, first: COEF_PLUS2, second: COEF_ZERO};
+          3'd2:    op = '{operand: LOG_ENERGY_OLD, first: COEF_MINUS, second: COEF_ZERO};
+          3'd3:    op = '{operand: LOG_BUDGET_NEW, first: COEF_ZERO, second: COEF_PLUS2};
+          default: op = '{operand: LOG_ENERGY_NEW, first: COEF_ZERO, second: COEF_MINUS};
         endcase
       end
       default: begin
@@ -133,7 +130,7 @@ module kcf_fair_loop #(
     per_carrier = CYC_W'(1);
     unique case (phase_q)
       U_COMMON: ops = 3'd3;
-      U_CARRIER: ops = 3'd4;
+      U_CARRIER: ops = 3'd3;
       C_CARRIER: ops = 3'd5;
       U_MOVE: per_carrier = CYC_W'(5);
       U_TRIAL, C_PLACE, C_FINAL: per_carrier = CYC_W'(3);
@@ -235,22 +232,22 @@ module kcf_fair_loop #(
   // Logarithm and divider
   // ---------------------------------------------------------------------------
 
-  logic           [CARRIERS-1:0] measured_d;
-  logic           [CARRIERS-1:0] used_d;
-  logic           [CARRIERS-1:0] active_d;
-  logic           [CARRIERS-1:0] committed_d;
-  logic           [CARRIERS-1:0] retained_d;
-  logic           [CARRIERS-1:0] known_d;
-  logic           [CARRIERS-1:0] placed_d;
-  logic           [ COUNT_W-1:0] used_count_d;
-  logic           [ COUNT_W-1:0] active_count_d;
-  logic           [ COUNT_W-1:0] placed_count_d;
-  kcf_loop_coef_e                first_coef;
-  kcf_loop_coef_e                second_coef;
-  kcf_operand_e                  log_operand;
-  logic           [   LOG_W-1:0] log_result;
-  logic                          log_busy;
-  logic                          log_start;
+  logic             [CARRIERS-1:0] measured_d;
+  logic             [CARRIERS-1:0] used_d;
+  logic             [CARRIERS-1:0] active_d;
+  logic             [CARRIERS-1:0] committed_d;
+  logic             [CARRIERS-1:0] retained_d;
+  logic             [CARRIERS-1:0] known_d;
+  logic             [CARRIERS-1:0] placed_d;
+  logic             [ COUNT_W-1:0] used_count_d;
+  logic             [ COUNT_W-1:0] active_count_d;
+  logic             [ COUNT_W-1:0] placed_count_d;
+  kcf_loop_coef_e                  first_coef;
+  kcf_loop_coef_e                  second_coef;
+  kcf_log_operand_e                log_operand;
+  logic             [   LOG_W-1:0] log_result;
+  logic                            log_busy;
+  logic                            log_start;
 
   assign first_coef = op_of(phase_q, op_q).first;
   assign second_coef = op_of(phase_q, op_q).second;
@@ -259,10 +256,9 @@ module kcf_fair_loop #(
                    && ((cyc_q == '0 && op_q == '0) || (op_last_cycle && op_q + 1'b1 < ops));
 
   kcf_fair_operand #(
-      .CFG    (CFG),
-      .D_W    (D_W),
-      .LEN_W  (LEN_W),
-      .SPLIT_W(SPLIT_W)
+      .CFG  (CFG),
+      .D_W  (D_W),
+      .LEN_W(LEN_W)
   ) u_operand (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -271,10 +267,9 @@ module kcf_fair_loop #(
       .injected    (injected),
       .beats       (beats),
       .rec_enable  (rec_enable),
-      .rec_weight  (rec_weight),
-      .rec_energy  (rec_energy),
       .rec_budget  (rec_budget),
-      .rec_split   (rec_split),
+      .band_total  (band_total),
+      .band_energy (band_energy),
       .power       (power),
       .table_active(table_active),
       .table_shadow(table_shadow),

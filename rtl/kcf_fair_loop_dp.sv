@@ -64,7 +64,9 @@ module kcf_fair_loop_dp #(
   localparam int unsigned MOVE_W = 20;
   localparam int unsigned CYC_W = LOOP_CYC_W;
 
-  localparam logic signed [VAL_W-1:0] COMMON_OFFSET = VAL_W'((17 + ((CFG.lanes == 2) ? 1 : 0)) << 16);
+  localparam int unsigned BUDGET_OP = 2;
+
+  localparam logic signed [VAL_W-1:0] COMMON_OFFSET = VAL_W'(((CFG.lanes == 2) ? 1 : 0) << 16);
   localparam logic signed [VAL_W-1:0] BUDGET_OFFSET = VAL_W'(32 << 16);
 
   // A sum of VAL_W bits whose low part passes its carry to the high part one
@@ -250,10 +252,10 @@ module kcf_fair_loop_dp #(
             acc_first_q  <= accumulate(acc_first_q, first_coef, log_result);
             acc_second_q <= accumulate(acc_second_q, second_coef, log_result);
           end
-          if (phase == U_CARRIER && op == 3'd3 && cyc == '0) begin
+          if (phase == U_CARRIER && op == LOOP_OP_W'(BUDGET_OP) && cyc == '0) begin
             work_q <= acc_first_q.value + VAL_W'(128);
           end
-          if (phase == U_CARRIER && op == 3'd3 && cyc == CYC_W'(1)) begin
+          if (phase == U_CARRIER && op == LOOP_OP_W'(BUDGET_OP) && cyc == CYC_W'(1)) begin
             evm_q[carrier] <= (estimate > VAL_W'(32767)) ? EVM_W'(32767)
                               : (estimate < -VAL_W'(32768)) ? EVM_W'(-32768) : EVM_W'(estimate);
           end
@@ -427,7 +429,7 @@ module kcf_fair_loop_dp #(
 `ifndef SYNTHESIS
   a_acc_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wrap || (phase == U_CARRIER && op == 3'd3 && cyc == '0)
+    wrap || (phase == U_CARRIER && op == LOOP_OP_W'(BUDGET_OP) && cyc == '0)
     |-> !acc_first_q.carry && !acc_second_q.carry);
 
   a_sum_settled :

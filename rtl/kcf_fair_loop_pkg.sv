@@ -33,6 +33,20 @@ package kcf_fair_loop_pkg;
     LOOP_DONE
   } kcf_loop_phase_e;
 
+  // Logarithm operands, kcf_fair_loop to kcf_fair_operand
+  typedef enum logic [3:0] {
+    LOG_INJECTED,
+    LOG_BEATS,
+    LOG_TOTAL,
+    LOG_BAND,
+    LOG_POWER,
+    LOG_BUDGET,
+    LOG_BUDGET_OLD,
+    LOG_ENERGY_OLD,
+    LOG_BUDGET_NEW,
+    LOG_ENERGY_NEW
+  } kcf_log_operand_e;
+
   // Coefficients of a log result for the two accumulators
   typedef enum logic [2:0] {
     COEF_ZERO,

@@ -4,10 +4,9 @@
 // =============================================================================
 
 module kcf_fair_operand #(
-    parameter kcf_pkg::kcf_cfg_t CFG     = kcf_pkg::KCF_CFG,
-    parameter int unsigned       D_W     = 58,
-    parameter int unsigned       LEN_W   = 24,
-    parameter int unsigned       SPLIT_W = 44
+    parameter kcf_pkg::kcf_cfg_t CFG   = kcf_pkg::KCF_CFG,
+    parameter int unsigned       D_W   = 58,
+    parameter int unsigned       LEN_W = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,10 +15,9 @@ module kcf_fair_operand #(
     input logic [D_W-1:0] injected,
     input logic [LEN_W-1:0] beats,
     input logic [CFG.carriers-1:0] rec_enable,
-    input logic [CFG.carriers-1:0][kcf_pkg::WEIGHT_W-1:0] rec_weight,
-    input logic [CFG.carriers-1:0][kcf_pkg::ENERGY_W-1:0] rec_energy,
     input logic [CFG.carriers-1:0][kcf_pkg::BUDGET_W-1:0] rec_budget,
-    input logic [SPLIT_W-1:0] rec_split,
+    input logic [kcf_pkg::BAND_SUM_W-1:0] band_total,
+    input logic [CFG.carriers-1:0][kcf_pkg::BAND_SUM_W-1:0] band_energy,
     input logic [CFG.carriers-1:0][kcf_pkg::PWR_W-1:0] power,
     input kcf_pkg::kcf_carrier_t [CFG.carriers-1:0] table_active,
     input kcf_pkg::kcf_carrier_t [CFG.carriers-1:0] table_shadow,
@@ -37,13 +35,14 @@ module kcf_fair_operand #(
     output logic [$clog2(CFG.carriers):0] placed_count,
     output logic update_full,
     input logic log_start,
-    input kcf_pkg::kcf_operand_e operand,
+    input kcf_fair_loop_pkg::kcf_log_operand_e operand,
     input logic [$clog2(CFG.carriers)-1:0] carrier,
     output logic [$clog2(D_W)+15:0] result,
     output logic busy
 );
 
   import kcf_pkg::*;
+  import kcf_fair_loop_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Constants
@@ -78,8 +77,7 @@ module kcf_fair_operand #(
       energy_old[k] = slot_energy[table_active[k].slot[SLOT_BITS-1:0]];
       energy_new[k] = slot_energy[table_shadow[k].slot[SLOT_BITS-1:0]];
 
-      measured[k] = rec_enable[k] && rec_weight[k] != '0 && rec_energy[k] != '0 && power[k] != '0
-                 && rec_split != '0;
+      measured[k] = rec_enable[k] && power[k] != '0 && band_energy[k] != '0;
       used[k] = start_commit
               ? table_active[k].enable && table_active[k].budget != '0 && energy_old[k] != '0
                 && power[k] != '0
@@ -104,32 +102,29 @@ module kcf_fair_operand #(
   // Window record
   // ---------------------------------------------------------------------------
 
-  // The record is held for the whole update, because the next window can end
-  // and replace its source while the update still runs.
-  logic [     D_W-1:0]               injected_q;
-  logic [   LEN_W-1:0]               beats_q;
-  logic [ SPLIT_W-1:0]               split_q;
-  logic [CARRIERS-1:0][WEIGHT_W-1:0] weight_q;
-  logic [CARRIERS-1:0][ENERGY_W-1:0] energy_q;
-  logic [CARRIERS-1:0][BUDGET_W-1:0] budget_q;
-  logic [CARRIERS-1:0][   PWR_W-1:0] power_q;
+  // The record and the band sums are held for the whole update, because the
+  // next window can end and replace their sources while the update still runs.
+  logic [       D_W-1:0]                 injected_q;
+  logic [     LEN_W-1:0]                 beats_q;
+  logic [BAND_SUM_W-1:0]                 total_q;
+  logic [  CARRIERS-1:0][BAND_SUM_W-1:0] band_q;
+  logic [  CARRIERS-1:0][  BUDGET_W-1:0] budget_q;
+  logic [  CARRIERS-1:0][     PWR_W-1:0] power_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       injected_q <= '0;
       beats_q    <= '0;
-      split_q    <= '0;
-      weight_q   <= '0;
-      energy_q   <= '0;
+      total_q    <= '0;
+      band_q     <= '0;
       budget_q   <= '0;
       power_q    <= '0;
     end else begin
       if (start_update) begin
         injected_q <= injected;
         beats_q    <= beats;
-        split_q    <= rec_split;
-        weight_q   <= rec_weight;
-        energy_q   <= rec_energy;
+        total_q    <= band_total;
+        band_q     <= band_energy;
         budget_q   <= rec_budget;
       end
       if (start_update || start_commit) begin
@@ -146,16 +141,15 @@ module kcf_fair_operand #(
 
   always_comb begin
     unique case (operand)
-      OPD_INJECTED:   value = injected_q;
-      OPD_BEATS:      value = D_W'(beats_q);
-      OPD_SPLIT:      value = D_W'(split_q);
-      OPD_WEIGHT:     value = D_W'(weight_q[carrier]);
-      OPD_ENERGY:     value = D_W'(energy_q[carrier]);
-      OPD_POWER:      value = D_W'(power_q[carrier]);
-      OPD_BUDGET:     value = D_W'(budget_q[carrier]);
-      OPD_BUDGET_OLD: value = D_W'(table_active[carrier].budget);
-      OPD_ENERGY_OLD: value = D_W'(energy_old[carrier]);
-      OPD_BUDGET_NEW: value = D_W'(table_shadow[carrier].budget);
+      LOG_INJECTED:   value = injected_q;
+      LOG_BEATS:      value = D_W'(beats_q);
+      LOG_TOTAL:      value = D_W'(total_q);
+      LOG_BAND:       value = D_W'(band_q[carrier]);
+      LOG_POWER:      value = D_W'(power_q[carrier]);
+      LOG_BUDGET:     value = D_W'(budget_q[carrier]);
+      LOG_BUDGET_OLD: value = D_W'(table_active[carrier].budget);
+      LOG_ENERGY_OLD: value = D_W'(energy_old[carrier]);
+      LOG_BUDGET_NEW: value = D_W'(table_shadow[carrier].budget);
       default:        value = D_W'(energy_new[carrier]);
     endcase
   end

@@ -4,7 +4,8 @@
 // =============================================================================
 
 module kcf_fair_tap #(
-    parameter kcf_pkg::kcf_cfg_t CFG = kcf_pkg::KCF_CFG
+    parameter kcf_pkg::kcf_cfg_t CFG         = kcf_pkg::KCF_CFG,
+    parameter type               band_diff_t = kcf_pkg::kcf_band_diff_t
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
@@ -13,7 +14,8 @@ module kcf_fair_tap #(
     input  logic                 [CFG.lanes-1:0][kcf_pkg::LANE_W-1:0] in_iq,
     input  logic                 [CFG.lanes-1:0][kcf_pkg::LANE_W-1:0] out_iq,
     input  logic                                                      out_win,
-    output kcf_pkg::kcf_inject_t                                      inject
+    output kcf_pkg::kcf_inject_t                                      inject,
+    output band_diff_t                                                band_diff
 );
 
   import kcf_pkg::*;
@@ -124,6 +126,32 @@ module kcf_fair_tap #(
       end
       start_line_q <= {start_line_q[2:1], start_q};
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Differences to the band estimate
+  // ---------------------------------------------------------------------------
+
+  // The push, start and parity of a beat are delayed to meet its difference
+  logic band_push_q;
+  logic band_win_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_push_q <= 1'b0;
+      band_win_q  <= 1'b0;
+    end else begin
+      band_push_q <= pushed_q;
+      band_win_q  <= last_win_q;
+    end
+  end
+
+  always_comb begin
+    band_diff       = '0;
+    band_diff.push  = band_push_q;
+    band_diff.start = start_line_q[1];
+    band_diff.win   = band_win_q;
+    band_diff.d     = diff_q;
   end
 
   // ---------------------------------------------------------------------------

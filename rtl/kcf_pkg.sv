@@ -241,21 +241,6 @@ package kcf_pkg;
     logic [KCF_CFG.carriers-1:0]                 empty;
   } kcf_band_sums_t;
 
-  // Logarithm operand of the weight loop, kcf_fair_loop to kcf_fair_operand
-  typedef enum logic [3:0] {
-    OPD_INJECTED,
-    OPD_BEATS,
-    OPD_SPLIT,
-    OPD_WEIGHT,
-    OPD_ENERGY,
-    OPD_POWER,
-    OPD_BUDGET,
-    OPD_BUDGET_OLD,
-    OPD_ENERGY_OLD,
-    OPD_BUDGET_NEW,
-    OPD_ENERGY_NEW
-  } kcf_operand_e;
-
   // Peak events per beat, kcf_alloc to kcf_regs
   typedef struct packed {
     logic       win;

@@ -28,6 +28,7 @@ module kcf_regs #(
     output kcf_pkg::kcf_carrier_t  [   CFG.carriers-1:0]                        table_shadow,
     output kcf_pkg::kcf_fairctl_t                                               fairctl,
     output logic                   [      CFG.slots-1:0][kcf_pkg::ENERGY_W-1:0] slot_energy,
+    output kcf_pkg::kcf_bands_t                                                 act_band,
     output logic                                                                commit_pending,
     output logic                                                                commit_request,
     input  logic                                                                commit_apply,
@@ -50,6 +51,7 @@ module kcf_regs #(
     input  logic                                                                evt_sideband_index,
     input  logic                                                                evt_short_window,
     input  logic                                                                evt_quiet_window,
+    input  logic                                                                evt_empty_band,
     input  kcf_pkg::kcf_peak_evt_t [ CFG.iterations-1:0]                        peak_evt,
     input  kcf_pkg::kcf_over_evt_t                                              over_evt,
     input  logic                                                                out_win
@@ -69,7 +71,7 @@ module kcf_regs #(
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned WORD_W = 7;
   localparam int unsigned STEP_W = 16;
-  localparam int unsigned FLAGS_W = 7;
+  localparam int unsigned FLAGS_W = 8;
   localparam int unsigned CARRIER_SEL_W = (CARRIERS > 1) ? $clog2(CARRIERS) : 1;
   localparam int unsigned SLOT_SEL_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned ITER_SEL_W = (ITERATIONS > 1) ? $clog2(ITERATIONS) : 1;
@@ -174,6 +176,10 @@ module kcf_regs #(
   localparam logic [2:0] COUNT_MERGED_TOTAL = 3'd5;
   localparam logic [2:0] COUNT_DROPPED_TOTAL = 3'd6;
 
+  // Address bits 7 to 6 of a slot register
+  localparam logic [1:0] ROW_SLOT_ENERGY = 2'd0;
+  localparam logic [1:0] ROW_SLOT_WIDTH = 2'd1;
+
   // Address bits 7 to 0 of the residual counters
   localparam logic [7:0] ADDR_RESIDUAL_LAST = 8'h80;
   localparam logic [7:0] ADDR_RESIDUAL_TOTAL = 8'h84;
@@ -188,6 +194,7 @@ module kcf_regs #(
   localparam int unsigned FLAG_SIDEBAND_INDEX = 4;
   localparam int unsigned FLAG_SHORT_WINDOW = 5;
   localparam int unsigned FLAG_QUIET_WINDOW = 6;
+  localparam int unsigned FLAG_EMPTY_BAND = 7;
   localparam int unsigned CONFIG_SLOT_LSB = 8;
   localparam int unsigned PROTO_SLOT_LSB = 8;
 
@@ -213,6 +220,7 @@ module kcf_regs #(
 
   logic    [      FLAGS_W-1:0]              flags_q;
   logic    [   SLOT_IDX_W-1:0]              proto_slot_q;
+  logic    [        SLOTS-1:0][WIDTH_W-1:0] slot_width_q;
   logic    [       WORD_W-1:0]              proto_word_q;
 
   logic    [   ITERATIONS-1:0][COUNT_W-1:0] accepted_last;
@@ -236,6 +244,8 @@ module kcf_regs #(
   logic    [   ITER_SEL_W-1:0]              level_sel;
   logic                                     carrier_hit;
   logic                                     slot_hit;
+  logic                                     energy_hit;
+  logic                                     width_hit;
   logic                                     iteration_hit;
   logic                                     level_hit;
 
@@ -254,7 +264,9 @@ module kcf_regs #(
   assign slot_sel      = paddr[2+:SLOT_SEL_W];
   assign iteration_sel = paddr[5+:ITER_SEL_W];
   assign carrier_hit   = 32'(paddr[7:4]) < CARRIERS;
-  assign slot_hit      = 32'(paddr[7:2]) < SLOTS;
+  assign slot_hit      = 32'(paddr[5:2]) < SLOTS;
+  assign energy_hit    = slot_hit && paddr[7:6] == ROW_SLOT_ENERGY;
+  assign width_hit     = slot_hit && paddr[7:6] == ROW_SLOT_WIDTH;
   assign iteration_hit = !paddr[7] && 32'(paddr[6:5]) < ITERATIONS;
   assign level_sel     = paddr[2+:ITER_SEL_W];
   assign level_hit     = 32'(paddr[3:2]) < ITERATIONS;
@@ -362,10 +374,14 @@ module kcf_regs #(
         end
 
         REGION_ENERGY: begin
-          if (slot_hit) begin
+          if (energy_hit) begin
             map_hit    = 1'b1;
             map_access = ACCESS_RW;
             map_rdata[ENERGY_W-1:0] = slot_energy[slot_sel];
+          end else if (width_hit) begin
+            map_hit    = 1'b1;
+            map_access = ACCESS_RW;
+            map_rdata[WIDTH_W-1:0] = slot_width_q[slot_sel];
           end
         end
 
@@ -436,7 +452,7 @@ module kcf_regs #(
   logic                    error_q;
   logic                    shadow_q;
   logic                    proto_q;
-  logic                    energy_q;
+  logic                    slot_q;
   logic                    beyond_q;
   logic       [DATA_W-1:0] prdata_q;
   logic                    capture;
@@ -451,7 +467,7 @@ module kcf_regs #(
       error_q  <= 1'b0;
       shadow_q <= 1'b0;
       proto_q  <= 1'b0;
-      energy_q <= 1'b0;
+      slot_q   <= 1'b0;
       beyond_q <= 1'b0;
     end else if (capture) begin
       addr_q   <= paddr;
@@ -460,7 +476,7 @@ module kcf_regs #(
       error_q  <= latch_error;
       shadow_q <= map_hit && map_access == ACCESS_SH;
       proto_q  <= map_hit && region == REGION_CORE && paddr[7:0] == ADDR_PROTO_DATA;
-      energy_q <= map_hit && region == REGION_ENERGY;
+      slot_q   <= map_hit && region == REGION_ENERGY;
       beyond_q <= 32'(proto_slot_q) >= SLOTS;
     end
   end
@@ -470,24 +486,24 @@ module kcf_regs #(
   // ---------------------------------------------------------------------------
 
   logic proto_slot_busy;
-  logic energy_slot_busy;
+  logic slot_busy;
   logic proto_refused;
-  logic energy_refused;
+  logic slot_refused;
   logic refused;
   logic commit_blocked;
   logic access_error;
   logic access_cycle;
   logic write_done;
 
-  assign proto_slot_busy  = slots_in_use[proto_slot_q[SLOT_SEL_W-1:0]];
-  assign energy_slot_busy = slots_in_use[addr_q[2+:SLOT_SEL_W]];
-  assign proto_refused    = proto_q && (beyond_q || (write_q && proto_slot_busy));
-  assign energy_refused   = energy_q && write_q && energy_slot_busy;
-  assign refused          = !error_q && (proto_refused || energy_refused);
-  assign commit_blocked   = shadow_q && write_q && commit_pending;
-  assign access_error     = error_q || refused || commit_blocked;
-  assign access_cycle     = apb_state == APB_ACCESS;
-  assign write_done       = access_cycle && write_q && !access_error && !proto_q;
+  assign proto_slot_busy = slots_in_use[proto_slot_q[SLOT_SEL_W-1:0]];
+  assign slot_busy       = slots_in_use[addr_q[2+:SLOT_SEL_W]];
+  assign proto_refused   = proto_q && (beyond_q || (write_q && proto_slot_busy));
+  assign slot_refused    = slot_q && write_q && slot_busy;
+  assign refused         = !error_q && (proto_refused || slot_refused);
+  assign commit_blocked  = shadow_q && write_q && commit_pending;
+  assign access_error    = error_q || refused || commit_blocked;
+  assign access_cycle    = apb_state == APB_ACCESS;
+  assign write_done      = access_cycle && write_q && !access_error && !proto_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -599,6 +615,7 @@ module kcf_regs #(
     flags_set[FLAG_SIDEBAND_INDEX] = evt_sideband_index;
     flags_set[FLAG_SHORT_WINDOW]   = evt_short_window;
     flags_set[FLAG_QUIET_WINDOW]   = evt_quiet_window;
+    flags_set[FLAG_EMPTY_BAND]     = evt_empty_band;
   end
 
   assign flags_write = write_done && addr_q == {REGION_CORE, ADDR_FLAGS};
@@ -671,14 +688,16 @@ module kcf_regs #(
   end
 
   // ---------------------------------------------------------------------------
-  // Carrier table and slot energies
+  // Carrier table, slot energies and widths
   // ---------------------------------------------------------------------------
 
   logic table_write;
   logic energy_write;
+  logic width_write;
 
   assign table_write  = write_done && addr_q[11:8] == REGION_TABLE;
-  assign energy_write = write_done && energy_q;
+  assign energy_write = write_done && slot_q && addr_q[7:6] == ROW_SLOT_ENERGY;
+  assign width_write  = write_done && slot_q && addr_q[7:6] == ROW_SLOT_WIDTH;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -717,6 +736,47 @@ module kcf_regs #(
           slot_energy[s] <= wdata_q[ENERGY_W-1:0];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_width_q <= '0;
+    end else if (width_write) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (addr_q[2+:SLOT_SEL_W] == SLOT_SEL_W'(s)) begin
+          slot_width_q[s] <= wdata_q[WIDTH_W-1:0];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carrier bands in force
+  // ---------------------------------------------------------------------------
+
+  // The upper edge adds the rounded-up half width to the centre, so each edge
+  // takes one adder.
+  kcf_bands_t                             band_next;
+  logic       [CARRIERS-1:0][WIDTH_W-1:0] band_width;
+  logic       [CARRIERS-1:0][ BAND_W-1:0] band_centre;
+
+  always_comb begin
+    for (int k = 0; k < CARRIERS; k++) begin
+      band_centre[k] = BAND_W'(signed'(table_active[k].offset[OFFSET_W-1-:16]));
+      band_width[k] = slot_width_q[table_active[k].slot[SLOT_SEL_W-1:0]];
+      band_next[k].enable = table_active[k].enable;
+      band_next[k].low = band_centre[k] - BAND_W'(band_width[k][WIDTH_W-1:1]);
+      band_next[k].high    = band_centre[k] + BAND_W'(band_width[k][WIDTH_W-1:1])
+                           + BAND_W'(band_width[k][0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_band <= '0;
+    end else begin
+      act_band <= band_next;
     end
   end
 

@@ -4,6 +4,9 @@ rtl/kcf_halfband_coef_pkg.sv
 rtl/kcf_excess_seed_pkg.sv
 rtl/kcf_nco_pkg.sv
 rtl/kcf_fair_loop_pkg.sv
+rtl/kcf_band_twiddle_pkg.sv
+rtl/kcf_band_taper_pkg.sv
+rtl/kcf_band_fft_pkg.sv
 rtl/kcf_ram_1p.sv
 rtl/kcf_ram_1r1w.sv
 rtl/kcf_rst_sync.sv
@@ -28,13 +31,20 @@ rtl/kcf_synth.sv
 rtl/kcf_fair_log.sv
 rtl/kcf_fair_div.sv
 rtl/kcf_fair_acc.sv
-rtl/kcf_fair_split.sv
 rtl/kcf_fair_operand.sv
 rtl/kcf_fair_loop_dp.sv
 rtl/kcf_fair_loop.sv
 rtl/kcf_fair_math.sv
 rtl/kcf_fair.sv
 rtl/kcf_fair_tap.sv
+rtl/kcf_band_rotate.sv
+rtl/kcf_band_fft_delay.sv
+rtl/kcf_band_fft_stage.sv
+rtl/kcf_band_fft.sv
+rtl/kcf_band_fold.sv
+rtl/kcf_band_join.sv
+rtl/kcf_band_sum.sv
+rtl/kcf_fair_band.sv
 rtl/kcf_ctrl.sv
 rtl/kcf_stats.sv
 rtl/kcf_regs.sv

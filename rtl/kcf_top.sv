@@ -107,6 +107,9 @@ module kcf_top #(
   kcf_pulse_wr_t                                   pulse_wr;
   logic           [       ITERS-1:0][         1:0] bank_busy;
   kcf_inject_t                                     inject;
+  kcf_band_diff_t                                  band_diff;
+  kcf_bands_t                                      act_band;
+  kcf_band_sums_t                                  band_sums;
   kcf_peak_evt_t  [       ITERS-1:0]               peak_evt;
   kcf_over_evt_t  [       ITERS-1:0]               over_evt;
   kcf_pwr_t                                        pwr;
@@ -142,6 +145,7 @@ module kcf_top #(
   logic                                            evt_sideband_index;
   logic                                            evt_short_window;
   logic                                            evt_quiet_window;
+  logic                                            evt_empty_band;
 
   assign pwr.last    = s_pwr_tlast;
   assign pwr.carrier = s_pwr_tid;
@@ -151,7 +155,8 @@ module kcf_top #(
       .CFG        (CFG),
       .proto_req_t(kcf_proto_req_t),
       .proto_rsp_t(kcf_proto_rsp_t),
-      .pulse_wr_t (kcf_pulse_wr_t)
+      .pulse_wr_t (kcf_pulse_wr_t),
+      .band_sums_t(kcf_band_sums_t)
   ) u_ctrl (
       .clk               (clk),
       .rst_n             (rst_n_sync),
@@ -163,6 +168,7 @@ module kcf_top #(
       .bank_busy         (bank_busy),
       .pulse_wr          (pulse_wr),
       .inject            (inject),
+      .band_sums         (band_sums),
       .pwr_valid         (s_pwr_tvalid),
       .pwr_ready         (pwr_ready),
       .pwr               (pwr),
@@ -195,7 +201,8 @@ module kcf_top #(
       .evt_zero_power    (evt_zero_power),
       .evt_sideband_index(evt_sideband_index),
       .evt_short_window  (evt_short_window),
-      .evt_quiet_window  (evt_quiet_window)
+      .evt_quiet_window  (evt_quiet_window),
+      .evt_empty_band    (evt_empty_band)
   );
 
   assign s_pwr_tready = pwr_ready && rst_n_sync;
@@ -292,6 +299,8 @@ module kcf_top #(
       .evt_sideband_index(evt_sideband_index),
       .evt_short_window  (evt_short_window),
       .evt_quiet_window  (evt_quiet_window),
+      .evt_empty_band    (evt_empty_band),
+      .act_band          (act_band),
       .peak_evt          (peak_evt),
       .over_evt          (over_evt[ITERS-1]),
       .out_win           (over_evt[ITERS-1].win)
@@ -345,20 +354,35 @@ module kcf_top #(
   assign m_axis_tuser  = m_axis_beat.marker;
 
   // ---------------------------------------------------------------------------
-  // Injected energy
+  // Injected energy and its band sums
   // ---------------------------------------------------------------------------
 
   kcf_fair_tap #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .band_diff_t(kcf_band_diff_t)
   ) u_fair_tap (
-      .clk     (clk),
-      .rst_n   (rst_n_sync),
-      .en      (en),
-      .out_push(out_push),
-      .in_iq   (in_beat.iq),
-      .out_iq  (stage_iq[ITERS]),
-      .out_win (stage_win[ITERS]),
-      .inject  (inject)
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .en       (en),
+      .out_push (out_push),
+      .in_iq    (in_beat.iq),
+      .out_iq   (stage_iq[ITERS]),
+      .out_win  (stage_win[ITERS]),
+      .inject   (inject),
+      .band_diff(band_diff)
+  );
+
+  kcf_fair_band #(
+      .CFG        (CFG),
+      .band_diff_t(kcf_band_diff_t),
+      .bands_t    (kcf_bands_t),
+      .band_sums_t(kcf_band_sums_t)
+  ) u_fair_band (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .band_diff(band_diff),
+      .bands    (act_band),
+      .sums     (band_sums)
   );
 
   // ---------------------------------------------------------------------------

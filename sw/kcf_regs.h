@@ -70,6 +70,7 @@
 
 /* Prototype slot s, 0 to KCF_SLOTS - 1 */
 #define KCF_SLOT_ENERGY(s)              (0x300u + 4u * (unsigned)(s))
+#define KCF_SLOT_WIDTH(s)               (0x340u + 4u * (unsigned)(s))
 
 /* Iteration i, 0 to KCF_ITERATIONS - 1 */
 #define KCF_DP_LEVEL(i)                 (0x070u + 4u * (unsigned)(i))
@@ -131,7 +132,9 @@
 #define KCF_FLAGS_SHORT_WINDOW_MASK     0x00000020u
 #define KCF_FLAGS_QUIET_WINDOW_SHIFT    6u
 #define KCF_FLAGS_QUIET_WINDOW_MASK     0x00000040u
-#define KCF_FLAGS_ALL_MASK              0x0000007Fu
+#define KCF_FLAGS_EMPTY_BAND_SHIFT      7u
+#define KCF_FLAGS_EMPTY_BAND_MASK       0x00000080u
+#define KCF_FLAGS_ALL_MASK              0x000000FFu
 
 /* DP_ENABLE and ACT_ENABLE */
 #define KCF_ENABLE_SHIFT                0u
@@ -193,6 +196,10 @@
 #define KCF_SLOT_ENERGY_SHIFT           0u
 #define KCF_SLOT_ENERGY_MASK            0x00FFFFFFu
 
+/* SLOT_WIDTH, occupied width of the slot's carrier, Fs / 2^16 */
+#define KCF_SLOT_WIDTH_SHIFT            0u
+#define KCF_SLOT_WIDTH_MASK             0x0000FFFFu
+
 /* CAR_POWER LSB 2^-30, CAR_EVM Q8.8 signed, CAR_WEIGHT Q1.17, CAR_LOGW Q5.11 signed */
 #define KCF_CAR_POWER_SHIFT             0u
 #define KCF_CAR_POWER_MASK              0xFFFFFFFFu
@@ -233,6 +240,7 @@
 #define KCF_ACT_CONFIG_RESET            0x00000000u
 #define KCF_ACT_BUDGET_RESET            0x00001000u
 #define KCF_SLOT_ENERGY_RESET           0x00000000u
+#define KCF_SLOT_WIDTH_RESET            0x00000000u
 #define KCF_CAR_POWER_RESET             0x00000000u
 #define KCF_CAR_EVM_RESET               0x00000000u
 #define KCF_CAR_WEIGHT_RESET            0x00000000u

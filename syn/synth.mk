@@ -11,7 +11,7 @@ SYN_TOP      ?= kcf_top
 # The small build's netlist goes beside the large one, where make gate-x finds it
 SYN_OUT      ?= $(BUILD_DIR)/syn$(if $(filter small,$(SYN_BUILD)),-small)
 SYN_UNIT_OUT ?= $(BUILD_DIR)/syn/units/$(SYN_BUILD)
-SYN_UNITS    := kcf_detect kcf_alloc kcf_excess kcf_cpg kcf_cancel kcf_ctrl kcf_regs
+SYN_UNITS    := kcf_detect kcf_alloc kcf_excess kcf_cpg kcf_cancel kcf_ctrl kcf_regs kcf_fair_band
 SYN_DPD_OUT  ?= $(BUILD_DIR)/syn-dpd$(if $(filter small,$(SYN_BUILD)),-small)
 SYN_DPD_UNITS := kcf_dpd_env kcf_dpd_lut kcf_dpd_act kcf_dpd_obs kcf_dpd_align kcf_dpd_regs
 

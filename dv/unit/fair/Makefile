@@ -11,7 +11,6 @@ FAIR    := $(RTL)/kcf_pkg.sv \
            $(RTL)/kcf_fair_log.sv \
            $(RTL)/kcf_fair_div.sv \
            $(RTL)/kcf_fair_acc.sv \
-           $(RTL)/kcf_fair_split.sv \
            $(RTL)/kcf_fair_operand.sv \
            $(RTL)/kcf_fair_loop_dp.sv \
            $(RTL)/kcf_fair_loop.sv \

@@ -33,8 +33,8 @@ constexpr int kEnergyDelay = 480;
 #endif
 
 // C_E, C_U and C_N of the timing table
-constexpr int kEstimate = 62 + 81 * kCarriers;
-constexpr int kUpdate = 180 + 119 * kCarriers;
+constexpr int kEstimate = 62 + 61 * kCarriers;
+constexpr int kUpdate = 180 + 99 * kCarriers;
 constexpr int kCommit = 155 + 136 * kCarriers;
 
 // An output beat's energy reaches the unit this many cycles after its push,
@@ -65,6 +65,11 @@ struct Inputs {
   int in_win = 0;
   bool inject_start = false;
   uint64_t inject_energy = 0;
+  bool sums_done = false;
+  int sums_win = 0;
+  uint64_t sums_total = 0;
+  std::vector<uint64_t> sums_band = std::vector<uint64_t>(kCarriers, 0);
+  std::vector<bool> sums_empty = std::vector<bool>(kCarriers, false);
   bool pwr_valid = false;
   bool pwr_last = false;
   int pwr_carrier = 0;
@@ -97,6 +102,7 @@ struct Model {
   bool missing = false;
   bool quiet = false;
   bool zero = false;
+  bool empty = false;
   bool sideband = false;
 
   // Window tracking
@@ -114,6 +120,7 @@ struct Model {
   uint32_t hold_length = 0;
   Record hold;
   bool sum_ready = false;
+  bool band_known = false;
   Record bank[2];
 
   // Reports
@@ -141,6 +148,7 @@ struct Model {
   uint64_t missing_count = 0;
   uint64_t quiet_count = 0;
   uint64_t zero_count = 0;
+  uint64_t empty_count = 0;
 };
 
 // Decisions made from the state before a clock edge
@@ -152,9 +160,8 @@ struct Step {
   fairref::UpdateOut update;
 };
 
-inline fairref::BankCarrier bank_entry(const CarrierEntry& entry, uint32_t weight,
-                                       const std::vector<uint32_t>& energy) {
-  return {entry.enable, weight, energy[entry.slot % kSlots], entry.budget};
+inline fairref::BankCarrier bank_entry(const CarrierEntry& entry) {
+  return {entry.enable, entry.budget};
 }
 
 // -----------------------------------------------------------------------------
@@ -172,6 +179,8 @@ inline Step decide(const Model& m, const Inputs& in, int64_t cycle) {
     fairref::UpdateIn u;
     u.injected = m.hold_injected;
     u.beats = m.hold_length;
+    u.total = in.sums_total;
+    u.band = in.sums_band;
     u.lanes = kLanes;
     u.bank = m.hold.carrier;
     u.power = m.snapshot;
@@ -216,14 +225,19 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
   // Update decision
   const bool decided = m.after || m.got;
   const bool present = m.after ? m.closed : m.got;
-  const bool pair = m.sum_ready && decided;
+  const bool band_done = in.sums_done && in.sums_win == m.ended;
+  const bool pair = m.sum_ready && (m.band_known || band_done) && decided;
+  const bool quiet = m.hold_injected == 0 || in.sums_total == 0;
+  bool empty_band = false;
+  for (int k = 0; k < kCarriers; k++) empty_band = empty_band || in.sums_empty[k];
   bool zero_power = false;
   for (int k = 0; k < kCarriers; k++) {
     if (in.active[k].enable && m.snapshot[k] == 0) zero_power = true;
   }
   const bool new_missing = pair && m.measured && !present;
-  const bool new_quiet = pair && m.measured && present && m.hold_injected == 0;
+  const bool new_quiet = pair && m.measured && present && quiet;
   const bool new_zero = pair && m.measured && present && zero_power;
+  const bool new_empty = pair && m.measured && present && empty_band;
 
   // Programs
   if (s.start_update) {
@@ -270,7 +284,7 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
   if (in.pass_start) {
     for (int k = 0; k < kCarriers; k++) {
       const CarrierEntry& entry = in.commit_open ? in.shadow[k] : in.active[k];
-      m.bank[in.pass_bank].carrier[k] = bank_entry(entry, m.weight[k], in.energy);
+      m.bank[in.pass_bank].carrier[k] = bank_entry(entry);
     }
   }
 
@@ -288,9 +302,11 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
   m.missing = new_missing;
   m.quiet = new_quiet;
   m.zero = new_zero;
+  m.empty = new_empty;
   m.missing_count += new_missing;
   m.quiet_count += new_quiet;
   m.zero_count += new_zero;
+  m.empty_count += new_empty;
   m.sideband = in.pwr_valid && !take_index;
 
   // Reports of windows
@@ -319,8 +335,13 @@ inline void advance(Model& m, const Inputs& in, int64_t cycle, const Step& s) {
     m.sum_ready = false;
   }
   if (in.en && in.window_start) {
+    m.band_known = false;
+  } else if (band_done) {
+    m.band_known = true;
+  }
+  if (in.en && in.window_start) {
     m.pending = false;
-  } else if (pair && m.measured && present && m.hold_injected != 0) {
+  } else if (pair && m.measured && present && !quiet) {
     m.pending = true;
   } else if (s.start_update) {
     m.pending = false;

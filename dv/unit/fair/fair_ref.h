@@ -123,8 +123,6 @@ inline Weights normalize(const std::vector<int64_t>& logw_in, const std::vector<
 // Carrier record of a pulse bank
 struct BankCarrier {
   bool enable = false;
-  uint32_t weight = 0;  // Q1.17
-  uint32_t energy = 0;  // LSB 2^-16
   uint32_t budget = 0;  // LSB 2^-16
 };
 
@@ -137,6 +135,8 @@ struct Controls {
 struct UpdateIn {
   uint64_t injected = 0;    // D, LSB 2^-30
   uint32_t beats = 0;       // window length in beats
+  uint64_t total = 0;       // F, LSB 2^-34
+  std::vector<uint64_t> band;  // F_k, LSB 2^-34
   int lanes = 2;
   std::vector<BankCarrier> bank;
   std::vector<uint32_t> power;   // report, LSB 2^-30
@@ -165,24 +165,16 @@ inline UpdateOut update(const UpdateIn& in) {
   out.rho.assign(carriers, 0);
   out.logw = in.logw;
 
-  // Split sum Q of the record, LSB 2^-33
-  uint64_t split = 0;
-  for (const BankCarrier& c : in.bank) {
-    if (c.enable) split += ((uint64_t(c.weight) * c.weight) >> 17) * c.energy;
-  }
-
-  // Estimates
+  // Estimates, D F_k / (F L lanes P_k)
   const int64_t lanes_log = in.lanes == 2 ? 1 : 0;
-  const int64_t common = log2_fixed(in.injected) - log2_fixed(in.beats) - log2_fixed(split) -
-                         ((17 + lanes_log) << 16);
+  const int64_t common = log2_fixed(in.injected) - log2_fixed(in.beats) - log2_fixed(in.total) -
+                         (lanes_log << 16);
   int used = 0;
   for (size_t k = 0; k < carriers; k++) {
     const BankCarrier& c = in.bank[k];
-    out.measured[k] = split != 0 && c.enable && c.weight != 0 && c.energy != 0 &&
-                      in.power[k] != 0;
+    out.measured[k] = c.enable && in.power[k] != 0 && in.band[k] != 0;
     out.in_use[k] = out.measured[k] && in.in_force[k] && c.budget != 0;
-    const int64_t v = common + 2 * log2_fixed(c.weight) + log2_fixed(c.energy) -
-                      log2_fixed(in.power[k]);
+    const int64_t v = common + log2_fixed(in.band[k]) - log2_fixed(in.power[k]);
     out.evm[k] = saturate((v + 128) >> 8, 16);
     out.rho[k] = v - 2 * log2_fixed(c.budget) + (int64_t(32) << 16);
     if (out.in_use[k]) used++;

@@ -35,6 +35,16 @@ using fairmodel::kSlots;
 constexpr int kEnergyBits = 34;
 constexpr int kCtxBits = 26;
 constexpr int kCarrierBits = 53;
+constexpr int kBandSumBits = 52;
+
+// The update reads F_k of the last carrier up to this many cycles after its start
+constexpr int kLastBandRead = 62 + 61 * (kCarriers - 1);
+
+// Band sums port, from the least significant field
+constexpr int kSumsBand = kCarriers;
+constexpr int kSumsTotal = kSumsBand + kBandSumBits * kCarriers;
+constexpr int kSumsWin = kSumsTotal + kBandSumBits;
+constexpr int kSumsDone = kSumsWin + 1;
 
 // -----------------------------------------------------------------------------
 // Packed port access
@@ -107,6 +117,16 @@ struct Bench {
   std::vector<bool> beat_live;
   std::deque<Inject> injects;
 
+  // Band sums of the ended window, due when the beat count reaches sums_beat
+  int64_t start_beat = 0;
+  int64_t sums_beat = -1;
+  int sums_parity = 0;
+  bool next_sums_early = false;
+  int64_t last_start = -1;
+  int64_t last_update = -1;
+  int64_t last_commit = -1;
+  int64_t sums_in_update = 0;
+
   // Pulse build emulation
   enum class Build { Idle, Weights, Bank, Run, Ready } build = Build::Idle;
   int64_t build_at = 0;
@@ -155,6 +175,13 @@ struct Bench {
     top.inject = 0;
     put(top.inject, 0, kEnergyBits, in.inject_energy);
     put(top.inject, kEnergyBits, 1, in.inject_start);
+    for (int k = 0; k < kCarriers; k++) {
+      put(top.band_sums, k, 1, in.sums_empty[k]);
+      put(top.band_sums, kSumsBand + kBandSumBits * k, kBandSumBits, in.sums_band[k]);
+    }
+    put(top.band_sums, kSumsTotal, kBandSumBits, in.sums_total);
+    put(top.band_sums, kSumsWin, 1, uint64_t(in.sums_win));
+    put(top.band_sums, kSumsDone, 1, in.sums_done);
     put(top.fairctl, 0, 16, in.controls.step);
     put(top.fairctl, 16, 16, uint64_t(in.controls.ceiling_lw) & 0xFFFF);
     put(top.fairctl, 32, 16, uint64_t(in.controls.floor_lw) & 0xFFFF);
@@ -188,6 +215,7 @@ struct Bench {
     if (bool(top.evt_missing_report) != model.missing) fail("evt_missing_report");
     if (bool(top.evt_quiet_window) != model.quiet) fail("evt_quiet_window");
     if (bool(top.evt_zero_power) != model.zero) fail("evt_zero_power");
+    if (bool(top.evt_empty_band) != model.empty) fail("evt_empty_band");
     if (bool(top.evt_sideband_index) != model.sideband) fail("evt_sideband_index");
     if (!top.pwr_ready) fail("pwr_ready low");
   }
@@ -227,10 +255,53 @@ struct Bench {
     }
   }
 
+  // Sums of one window, some without power and some with empty bands
+  void new_sums() {
+    in.sums_win = sums_parity;
+    in.sums_total = 0;
+    for (int k = 0; k < kCarriers; k++) {
+      in.sums_band[k] = 0;
+      in.sums_empty[k] = uniform() < 0.03;
+    }
+    if (uniform() < 0.05) return;
+    const int bits = int(range(12, kBandSumBits));
+    in.sums_total = uint64_t(range(1, (int64_t(1) << bits) - 1));
+    uint64_t left = in.sums_total;
+    for (int k = 0; k < kCarriers; k++) {
+      if (in.sums_empty[k] || uniform() < 0.05) continue;
+      in.sums_band[k] = uint64_t(double(left) * uniform() * 0.5);
+      left -= in.sums_band[k];
+    }
+  }
+
+  // The sums of the window that just ended arrive before the next window
+  // starts. Mostly they come N to N + 700 beats into the new window, some
+  // before D, and some just before the next start, which makes the update
+  // start late so that the next window's sums arrive while it runs.
+  void plan_sums(int64_t window_beats) {
+    sums_parity = 1 - win;
+    const double kind = uniform();
+    int64_t offset = 0;
+    if (next_sums_early) {
+      offset = range(2, 300);
+    } else if (kind < 0.7) {
+      offset = kEnergyDelay + range(0, 700);
+    } else if (kind < 0.8) {
+      offset = range(2, kEnergyDelay);
+    } else if (kind < 0.9) {
+      offset = window_beats - range(2, 60);
+    } else {
+      offset = range(kEnergyDelay, window_beats - 2);
+    }
+    next_sums_early = !next_sums_early && kind >= 0.8 && kind < 0.9;
+    sums_beat = start_beat + std::min(offset, window_beats - 2);
+  }
+
   void cycle_inputs() {
     in.commit_request = false;
     in.pass_start = false;
     in.window_start = false;
+    in.sums_done = false;
 
     // Enable with stalls
     const double stall = (window_count % 5 == 3) ? 0.6 : 0.12;
@@ -242,7 +313,10 @@ struct Bench {
         in.window_start = true;
         win = 1 - win;
         window_count++;
+        start_beat = beat;
+        last_start = cycle;
         next_marker = beat + range(8192, 8192 + 2500);
+        plan_sums(next_marker - beat);
         Context next = in.ctx[1 - win];
         const bool shadow_empty = std::none_of(in.shadow.begin(), in.shadow.end(),
                                                [](const CarrierEntry& e) { return e.enable; });
@@ -271,6 +345,13 @@ struct Bench {
       beat_win.push_back(win);
       beat_live.push_back(in.ctx[win].enable && in.ctx[win].bank_valid && !silent);
       beat++;
+      if (beat == sums_beat) {
+        in.sums_done = true;
+        new_sums();
+        const bool reads_band = last_update > last_commit && last_update < last_start &&
+                                cycle - last_update < kLastBandRead;
+        if (reads_band) sums_in_update++;
+      }
     }
     in.in_win = win;
 
@@ -384,6 +465,8 @@ struct Bench {
       const bool update_request = top.update_request;
       const fairmodel::Step step = fairmodel::decide(model, in, cycle);
       if (update_request != step.update_request) fail("update_request");
+      if (step.start_update) last_update = cycle;
+      if (in.commit_request) last_commit = cycle;
       fairmodel::advance(model, in, cycle, step);
       build_step(update_request);
       drive();
@@ -413,13 +496,16 @@ int main(int argc, char** argv) {
   bench.run(cycles);
   const Model& m = bench.model;
   std::printf("seed %llu: %lld cycles, %lld windows, %llu updates (%llu full), %llu commits, "
-              "%llu missing, %llu quiet, %llu zero power\n",
+              "%llu missing, %llu quiet, %llu zero power, %llu empty band, "
+              "%lld sums during a late update\n",
               (unsigned long long)seed, (long long)bench.cycle, (long long)bench.window_count,
               (unsigned long long)m.updates, (unsigned long long)m.full_updates,
               (unsigned long long)m.commits, (unsigned long long)m.missing_count,
-              (unsigned long long)m.quiet_count, (unsigned long long)m.zero_count);
+              (unsigned long long)m.quiet_count, (unsigned long long)m.zero_count,
+              (unsigned long long)m.empty_count, (long long)bench.sums_in_update);
   const bool covered = m.full_updates > 0 && m.commits > 0 && m.missing_count > 0 &&
-                       m.quiet_count > 0 && m.zero_count > 0;
+                       m.quiet_count > 0 && m.zero_count > 0 && m.empty_count > 0 &&
+                       bench.sums_in_update > 0;
   const bool ok = covered && bench.failures == 0;
   std::printf("%s fair, seed %llu, %d mismatches%s\n", ok ? "PASS" : "FAIL",
               (unsigned long long)seed, bench.failures, covered ? "" : ", scenario not covered");

@@ -18,7 +18,6 @@ CTRL    := $(PKG) \
            $(RTL)/kcf_fair_log.sv \
            $(RTL)/kcf_fair_div.sv \
            $(RTL)/kcf_fair_acc.sv \
-           $(RTL)/kcf_fair_split.sv \
            $(RTL)/kcf_fair_operand.sv \
            $(RTL)/kcf_fair_loop_dp.sv \
            $(RTL)/kcf_fair_loop.sv \

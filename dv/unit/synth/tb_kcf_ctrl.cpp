@@ -46,6 +46,11 @@ constexpr uint64_t kCycleLimit = 3000000;
 constexpr int kCtxW = 26;
 constexpr int kCarrierW = 53;
 constexpr int kEnergyW = 34;
+constexpr int kBandSumW = 52;
+constexpr int kSumsBand = kCarriers;
+constexpr int kSumsTotal = kSumsBand + kBandSumW * kCarriers;
+constexpr int kSumsWin = kSumsTotal + kBandSumW;
+constexpr int kSumsDone = kSumsWin + 1;
 
 struct Control {
   bool enable = false;
@@ -121,6 +126,14 @@ struct Bench {
   std::vector<uint32_t> carrier_power = std::vector<uint32_t>(kCarriers, 1u << 24);
   std::deque<Report> reports;
   std::vector<std::pair<int, uint32_t>> report_beats;
+
+  // Band sums of the ended window, due on enable sums_at of the new window
+  int sums_at = 0;
+  int sums_win = 0;
+  double sums_zero_rate = 0.05;
+  uint64_t sums_total = 0;
+  std::vector<uint64_t> sums_band = std::vector<uint64_t>(kCarriers, 0);
+  std::vector<bool> sums_empty = std::vector<bool>(kCarriers, false);
 
   // Builds
   Build build = Build::kIdle;
@@ -205,6 +218,11 @@ struct Bench {
     report_beats.clear();
     build = Build::kIdle;
     model = fairmodel::Model{};
+    sums_at = 0;
+    sums_win = 0;
+    sums_total = 0;
+    sums_band.assign(kCarriers, 0);
+    sums_empty.assign(kCarriers, false);
   }
 
   // ---------------------------------------------------------------------------
@@ -244,6 +262,36 @@ struct Bench {
     c.bank = (raw >> 1) & 1;
     c.bank_valid = raw & 1;
     return c;
+  }
+
+  // Sums of the window that just ended, mostly N to N + 700 enables into the
+  // new window, some before D is known and some just before the next start
+  void plan_sums(int ended) {
+    sums_win = ended;
+    const uint32_t kind = range(0, 9);
+    if (kind < 7) {
+      sums_at = kEnergyDelay + static_cast<int>(range(0, 700));
+    } else if (kind < 8) {
+      sums_at = static_cast<int>(range(2, kEnergyDelay));
+    } else {
+      sums_at = static_cast<int>(range(kEnergyDelay, kWindowMin - 1));
+    }
+  }
+
+  void new_sums() {
+    sums_total = 0;
+    for (int k = 0; k < kCarriers; k++) {
+      sums_band[k] = 0;
+      sums_empty[k] = coin(sums_zero_rate / 2);
+    }
+    if (coin(sums_zero_rate)) return;
+    sums_total = (uint64_t(range(1, 0xFFFFF)) << 32) | rng();
+    uint64_t left = sums_total;
+    for (int k = 0; k < kCarriers; k++) {
+      if (sums_empty[k] || coin(sums_zero_rate)) continue;
+      sums_band[k] = left / range(3, 9);
+      left -= sums_band[k];
+    }
   }
 
   void plan_report() {
@@ -311,6 +359,21 @@ struct Bench {
     top.inject = 0;
     put(top.inject, 0, kEnergyW, in.inject_energy);
     put(top.inject, kEnergyW, 1, in.inject_start);
+
+    // Band sums, which hold their values from one done to the next
+    in.sums_done = en && !start && beats_since_start + 1 == sums_at;
+    if (in.sums_done) new_sums();
+    in.sums_win = sums_win;
+    in.sums_total = sums_total;
+    in.sums_band = sums_band;
+    in.sums_empty = sums_empty;
+    for (int k = 0; k < kCarriers; k++) {
+      put(top.band_sums, k, 1, sums_empty[k]);
+      put(top.band_sums, kSumsBand + kBandSumW * k, kBandSumW, sums_band[k]);
+    }
+    put(top.band_sums, kSumsTotal, kBandSumW, sums_total);
+    put(top.band_sums, kSumsWin, 1, uint64_t(sums_win));
+    put(top.band_sums, kSumsDone, 1, in.sums_done);
 
     // Power reports
     if (report_beats.empty() && !reports.empty() && cycle >= reports.front().at) {
@@ -449,6 +512,7 @@ struct Bench {
       beats_since_start = 1;
       if (!(read_ctx(win) == next)) fail("new window context");
       plan_report();
+      plan_sums(!win);
     } else if (en && beats_since_start < kWindowMin) {
       beats_since_start++;
     }
@@ -500,6 +564,7 @@ struct Bench {
     if (bool(top.evt_missing_report) != m.missing) fail("evt_missing_report");
     if (bool(top.evt_quiet_window) != m.quiet) fail("evt_quiet_window");
     if (bool(top.evt_zero_power) != m.zero) fail("evt_zero_power");
+    if (bool(top.evt_empty_band) != m.empty) fail("evt_empty_band");
     if (bool(top.evt_sideband_index) != m.sideband) fail("evt_sideband_index");
   }
 
@@ -706,7 +771,12 @@ bool test_commits(Bench& b, std::string& note) {
       b.controls.floor_lw = -int64_t(b.range(0, 12000));
       b.controls.ceiling_lw = int64_t(b.range(0, 14000)) - 2000;
     }
-    if (r % 4 == 1) b.carrier_power[b.rng() % kCarriers] = 0;
+    // Zero power for a carrier that the committed table enables
+    if (r % 4 == 1) {
+      int k = static_cast<int>(b.rng() % kCarriers);
+      for (int j = 0; j < kCarriers && !b.shadow[k].enable; j++) k = (k + 1) % kCarriers;
+      b.carrier_power[k] = 0;
+    }
     if (r % 4 == 2) {
       for (int k = 0; k < kCarriers; k++) b.carrier_power[k] = b.range(1u << 20, 1u << 27);
     }
@@ -777,10 +847,11 @@ bool test_commits(Bench& b, std::string& note) {
   char text[200];
   std::snprintf(text, sizeof(text),
                 "%d applies, %d takes, %d overruns, %d abandons, %d short markers, %d passes, "
-                "%llu quiet, %llu missing, %llu zero power, longest wait %d",
+                "%llu quiet, %llu missing, %llu zero power, %llu empty band, longest wait %d",
                 b.applies, b.takes, b.overruns, b.abandons, b.shorts, b.passes,
                 (unsigned long long)b.model.quiet_count, (unsigned long long)b.model.missing_count,
-                (unsigned long long)b.model.zero_count, b.max_wait);
+                (unsigned long long)b.model.zero_count, (unsigned long long)b.model.empty_count,
+                b.max_wait);
   note = text;
   return b.applies == rounds && b.overruns > 0 && b.abandons > 0 && b.shorts > 0 &&
          b.model.quiet_count > 0 && b.model.missing_count > 0 && b.model.zero_count > 0;
@@ -803,6 +874,7 @@ bool test_updates(Bench& b, std::string& note) {
   b.ctl_shadow = {true, 0x4000, 16};
   b.energy_rate = 0.5;
   b.missing_rate = 0.0;
+  b.sums_zero_rate = 0.0;
   b.en_rate = 0.9;
   b.commit();
   b.wait_ready();
