@@ -18,7 +18,8 @@ The block has one transaction-level reference model in C++ (``dv/model``). It
 was written from the Kohima-CFR Interface Specification alone, without reading
 the RTL, and it
 predicts every output beat, every peak decision, every generator start with its
-correction and every published statistic bit for bit. A double-precision model
+correction, the band sums of every window and every published statistic bit
+for bit. A double-precision model
 takes the peak, allocation, bank and weight decisions of the fixed-point model
 and recomputes the values without rounding. It saturates each iteration's
 output to full scale, as the sample path does, so that a clipped sample does
@@ -62,10 +63,12 @@ smoke              One carrier, one commit, bit-exact output
 random             Several carriers, backpressure, gaps, statistics per window
 full_scale         Full-scale input on both components, saturation
 burst              Generator exhaustion, drops counted exactly
-reset_mid          Reset in mid-traffic, then every port in the first cycle after
+reset_mid          Reset in mid-traffic, then every port in the first cycle after,
+                   and a reset while the band sums of a window drain
 latency            Latency constant across stalls, resets and swaps
 window_enable      Enable toggled at window boundaries
-swap_in_flight     Table swap with pulses in flight and long backpressure
+swap_in_flight     Table swap with pulses in flight and long backpressure, and the
+                   estimates of the windows on both sides of the swap
 regs               Reset values, access types and every error response
 recommit           A second commit write while a complete pulse waits
 papr               Output PAPR at the 1e-4 point on the 4x-interpolated output
@@ -78,11 +81,14 @@ reuse_stall        Generator reuse across a bank swap, build under backpressure
 proto_reads        PROTO_DATA reads through a pass, build timing to the cycle
 latency_all        Latency across resets, swaps, an overrun, stalls and gaps
 empty_commit       Commit of a table with no enabled carrier, then a later one
-stats_windows      Statistics of consecutive windows with peaks at their ends
+stats_windows      Statistics of consecutive windows with peaks at their ends, and
+                   a last window whose band sums complete inside the flush
 edge_cycles        Register visibility of window starts, publications and clears
 fair_backpressure  Weights, estimates and output unchanged by a stall after a start
+                   and by a stall while the band sums of a window drain
 fair_swap          EVM-to-budget spread per window after a move and a budget change
-fair_corners       Quiet window, zero power, missing report, new and single carriers
+fair_corners       Quiet window, zero power, missing report, new and single carriers,
+                   a window with D above zero and F zero, and an empty band
 fair_drift         Mean log weight of the carriers in use through power steps
 proto_release      Prototype slot released once a moved carrier's table is in force
 fair_estimate      EVM estimate against measured EVM: band-filling, single carriers
@@ -97,7 +103,17 @@ The model tests (``make model_check``, which runs ``make -C dv/model check``)
 include ``injected_saturation``, which checks the injected energy of every
 window against the sum of the squared input-output differences computed by the
 test from its own input and the model's output, with saturated samples at a
-window edge and a marker that starts no window.
+window edge and a marker that starts no window. The band recipes are checked
+against direct computations in double precision. ``band_fft`` compares the
+transform with a 256-point DFT on an impulse, a tone and random full-scale
+blocks, and bounds the block power by 2^35. ``band_join`` compares two joined
+lanes with a 512-point DFT, ``band_fold`` checks the taper energy and the fold
+of a constant input, and ``band_edges`` counts bin centres in bands at both
+bin phases, on shared edges and at the band edge. The loop tests recompute F
+and F_k of a window from its own differences by the block rule, and
+``loop_band_quiet``, ``loop_empty_band`` and ``loop_band_timing`` check a
+window with D above zero and F zero, an empty band and an update that waits
+for F.
 
 *****************
 Runs and verdicts
@@ -156,6 +172,11 @@ from seed 9000 for papr, papr_full, papr_mixed and papr_edges, in both builds
 or in one with ``make papr_seeds_large`` or ``make papr_seeds_small``. It runs
 outside CI.
 
+The EVM estimate on held-out seeds is printed by ``make evm_seeds``. It runs
+fairness and fair_estimate on the block in both builds on the seeds 6001 to
+6008 (``EVM_SEEDS``), which took no part in choosing the estimate, and prints
+the largest estimate error of each run. It runs outside CI.
+
 The register header ``sw/kcf_regs.h`` is compiled into the top-level
 testbench of each build (``dv/tb/kcf_tb_header.cpp``). Static assertions
 compare every register offset, field and reset value that the testbench uses
@@ -212,7 +233,15 @@ leaves to the test.
   third on with the EVM measured on that window's symbol, for every enabled
   carrier. With ``+estimate=N`` both run the reference model alone on N seeds
   from the test's seed, without the block, and report the mean and the worst
-  error per carrier. The figures of the known-issues list come from that mode.
+  error per carrier.
+* The common carrier setup writes SLOT_WIDTH of every prototype slot with the
+  occupied width of its carrier, 12 subcarriers per resource block at 30 kHz,
+  in units of Fs / 2^16. A test that enables carriers therefore measures all
+  of them.
+* The band sums of a window are known at the latest C_B cycles after output
+  beat s + 558 is pushed, s being the first beat of the next window, and that
+  push needs input beat s + N + 558. Every test therefore ends with a flush of
+  N + 576 beats, and the update of the last ended window is decided inside it.
 * PAPR is the 1e-4 point of the CCDF of the instantaneous power of the
   4x-interpolated output over its mean power, and it is compared with the
   threshold, which is set 7 dB above the RMS of the input. Cancellation lowers
@@ -308,14 +337,17 @@ burst_all       Small  3808, 3909              One further window
 window_enable   Large  3404                    Last commit held 256 cycles
 ==============  =====  ======================  ===================================
 
-The only failures are the fair_swap runs of the large build on seeds 3202,
-3505, 3707 and 4010. Each misses the EVM/budget spread target of 1.15 in one
+That sweep was run before the band estimate replaced the split. Since then
+only fair_swap has been run on the sweep seeds, and it passes in both builds
+(section Band estimate in the block). In that last full sweep the only
+failures were the fair_swap runs of the large build on seeds 3202,
+3505, 3707 and 4010. Each missed the EVM/budget spread target of 1.15 in one
 window after the swap, with spreads of 1.173, 1.164, 1.163 and 1.177. The
-output is bit-exact, and the model alone gives the same spreads
-(``+estimate=1``), so the miss lies in the algorithm of the weight loop and
-not in its implementation. The largest spread of a run after the swap is
-1.152 on average over the ten seeds in the large build, and at most 1.126 in
-the small build.
+output was bit-exact, and the model alone gave the same spreads
+(``+estimate=1``), so the miss lay in the split estimate and not in its
+implementation. The largest spread of a run after the swap was 1.152 on
+average over the ten seeds in the large build, and at most 1.126 in the small
+build.
 
 *******************
 PAPR residual study
@@ -651,6 +683,45 @@ The bin count of a 20 MHz band (1224 units, 9.56 bins) changes between 9 and
 of the single 20 MHz carrier moves between -0.14 and +0.06 dB, and no window
 exceeds 0.19 dB, so the centre rule is kept and the edge bins are not
 weighted.
+
+The figures of this section were taken while the model still held the split.
+The band estimate is now the model's own estimate, so ``+study=band`` no
+longer replaces it. It checks F and F_k of every update against the recipes
+run block by block on the model's differences and against the study form in
+integers, and it fits the loop gain as before. ``make evm_loop`` gives the
+figures of the table above unchanged, among them 1.114 and 1.079 on the sweep
+seeds. With ``+study=evm`` the controller of the model is driven by the band
+estimate, so candidate (a) is formed in double precision from the bank record,
+and the figures of the Results tables, which were taken with the split in the
+loop, shift by up to a few hundredths of a dB. Candidate (a) gives 1.21 dB in
+place of 1.18 dB for fairness in the large build.
+
+Band estimate in the block
+==========================
+
+The block carries the band estimate, and its estimates and weights are
+bit-exact to the model in every test. The table below gives the largest
+estimate error of a run in dB and the largest EVM/budget spread, on the test
+seeds (``make test``) and over the eight held-out seeds 6001 to 6008
+(``make evm_seeds``). The spread of fairness is given for windows 16 to 19 and
+for the windows after the swap, and that of fair_swap for the windows after
+the swap on the ten sweep seeds
+(``make sweep SWEEP_TESTS=fair_swap``), as the largest and the mean over the
+seeds.
+
+===========================  ===============  ===============  ===============  ===============
+Run                          Large, spread    Large, error     Small, spread    Small, error
+===========================  ===============  ===============  ===============  ===============
+fairness, test seed          1.008 / 1.018    0.11 dB          1.011 / 1.016    0.15 dB
+fairness, held-out seeds     1.027 / 1.023    0.20 dB          1.031 / 1.029    0.20 dB
+fair_estimate, test seed     not checked      0.10 dB          not checked      0.10 dB
+fair_estimate, held-out      not checked      0.16 dB          not checked      0.18 dB
+fair_swap, sweep seeds       1.114, 1.077     not checked      1.079, 1.058     not checked
+===========================  ===============  ===============  ===============  ===============
+
+Every run meets the targets of 0.5 dB and 1.15. The largest spread of
+fair_swap after the swap came on seed 3707 in the large build and on seed 4010
+in the small build.
 
 **************
 Planted faults

@@ -439,6 +439,58 @@ module kcf_cover_top #(
 endmodule
 
 // -----------------------------------------------------------------------------
+// Band sums
+// -----------------------------------------------------------------------------
+
+module kcf_cover_band (
+    input logic                    clk,
+    input logic                    rst_n,
+    input kcf_pkg::kcf_band_diff_t band_diff,
+    input kcf_pkg::kcf_band_sums_t sums
+);
+
+  localparam int unsigned STALL_W = 8;
+
+  // A window's sums are pending from the start that ends it until its done
+  logic started_q;
+  logic pending_q;
+  logic [STALL_W-1:0] stall_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      pending_q <= 1'b0;
+      stall_q   <= '0;
+    end else begin
+      if (band_diff.push && band_diff.start) begin
+        started_q <= 1'b1;
+        pending_q <= started_q;
+      end else if (sums.done) begin
+        pending_q <= 1'b0;
+      end
+      if (pending_q && !band_diff.push) begin
+        stall_q <= (&stall_q) ? stall_q : stall_q + 1'b1;
+      end else begin
+        stall_q <= '0;
+      end
+    end
+  end
+
+  c_band_total_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) sums.done && sums.total == '0);
+
+  c_band_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) sums.done && sums.empty != '0);
+
+  c_band_drain_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) &stall_q);
+
+  // As for c_reset_in_operation, the falling edge sees the state before it
+  c_band_reset_pending :
+  cover property (@(negedge rst_n) $time > 0 && pending_q);
+endmodule
+
+// -----------------------------------------------------------------------------
 // Binds
 // -----------------------------------------------------------------------------
 
@@ -523,6 +575,13 @@ bind kcf_fair_tap kcf_cover_tap #(
     .pushed_q  (pushed_q),
     .out_q     (out_q),
     .delayed_iq(delayed_iq)
+);
+
+bind kcf_fair_band kcf_cover_band u_cover_band (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .band_diff(band_diff),
+    .sums     (sums)
 );
 
 bind kcf_regs kcf_cover_regs u_cover_regs (

@@ -63,7 +63,7 @@ $(TB_SMALL_BIN): $(TB_DEPENDS)
 
 .PHONY: tb_large tb_small test_large test_small test papr_study papr_seeds \
         papr_seeds_large papr_seeds_small evm_study evm_study_large evm_study_small \
-        evm_loop
+        evm_loop evm_seeds
 
 tb_large: $(TB_LARGE_BIN)
 
@@ -137,6 +137,22 @@ evm_loop: $(TB_LARGE_BIN) $(TB_SMALL_BIN)
 	    $$binary +test=fair_swap +estimate=1 +seed=$$seed +study=band || exit 1; \
 	  done || exit 1; \
 	done
+
+# The EVM estimate and spread targets of fairness and fair_estimate on the
+# block, on seeds that took no part in choosing the estimate, outside CI
+EVM_SEEDS ?= 6001 6002 6003 6004 6005 6006 6007 6008
+
+evm_seeds: $(TB_LARGE_BIN) $(TB_SMALL_BIN)
+	@status=0; TESTS="fairness fair_estimate" SEEDS="$(EVM_SEEDS)" TIME_LIMIT=$(SWEEP_LIMIT) \
+	  JOBS=$(SWEEP_JOBS) nice bash $(TB_ROOT)/dv/tb/run_tests.sh \
+	  large $(TB_LARGE_BIN) small $(TB_SMALL_BIN) || status=$$?; \
+	for build in large small; do for test in fairness fair_estimate; do \
+	  for seed in $(EVM_SEEDS); do \
+	    printf '%s (%s, seed %s):' $$test $$build $$seed; \
+	    sed -n 's/^  largest EVM estimate error/ largest error/p' \
+	      $(TB_BUILD_DIR)/tb-$$build/logs/$$test-$$seed.log | tr -d '\n'; echo; \
+	  done; \
+	done; done; exit $$status
 
 # -----------------------------------------------------------------------------
 # Seed sweep

@@ -28,7 +28,7 @@ constexpr uint64_t kFlagLate   = 4;  // and e + 3 at the latest
 constexpr uint32_t kOverrun      = 1u << 0;
 constexpr uint32_t kProtoRefused = 1u << 3;
 constexpr uint32_t kShortWindow  = 1u << 5;
-constexpr uint32_t kFlagMask     = 0x7F;
+constexpr uint32_t kFlagMask     = 0xFF;
 
 bool any_enabled(const std::vector<CarrierEntry>& table) {
   for (const CarrierEntry& entry : table) {
@@ -91,9 +91,11 @@ Latencies::Latencies(const Config& config) {
   assign = (config.lanes == 2) ? 43 : 59;
   bank_hold = config.busy_beats + 50;
   normalize = 155 + 136 * config.carriers;
-  estimate = 62 + 81 * config.carriers;
-  update = 180 + 119 * config.carriers;
+  estimate = 62 + 61 * config.carriers;
+  update = 180 + 99 * config.carriers;
   measure = config.latency;
+  band_pushes = 304;
+  band_cycles = 32;
 }
 
 // =============================================================================
@@ -120,6 +122,7 @@ void ModelState::clear(uint64_t cycle) {
   regs.shadow_table.assign(carriers, CarrierEntry{false, 0, 0x1000, 0});
   regs.active_table = regs.shadow_table;
   regs.slot_energy.assign(config.slots, 0);
+  regs.slot_width.assign(config.slots, 0);
   regs.car_power.assign(carriers, 0);
   regs.car_weight.assign(carriers, 0);
   regs.car_logw.assign(carriers, 0);
@@ -182,6 +185,11 @@ void ModelState::clear(uint64_t cycle) {
   first.record.accepted.assign(config.iterations, 0);
   first.record.merged.assign(config.iterations, 0);
   first.record.dropped.assign(config.iterations, 0);
+  first.bands = window_bands(first.context.table);
+  first.record.band_total = 0;
+  first.record.band.assign(carriers, 0);
+  first.record.empty_band.assign(carriers, false);
+  first.record.blocks = 0;
   windows.push_back(first);
   window_first.push_back(0);
   current_start = -1;
@@ -213,6 +221,9 @@ void ModelState::clear(uint64_t cycle) {
   measured_beats = 0;
   difference_log.clear();
   energy_window = 0;
+  band_folds.clear();
+  for (int lane = 0; lane < config.lanes; ++lane) band_folds.emplace_back(config.lanes, lane);
+  band_window = 0;
   out_lanes.clear();
   out_ideal.clear();
 }
@@ -777,6 +788,14 @@ void ModelState::window_start(int64_t beat, uint64_t cycle) {
   window.record.residual = 0;
   window.record.csq_sum = 0;
   window.record.published = false;
+  window.record.band_total = 0;
+  window.record.band.assign(config.carriers, 0);
+  window.bands = window_bands(next.table);
+  window.record.empty_band.clear();
+  for (const BandEdges& band : window.bands) {
+    window.record.empty_band.push_back(band.enable && band_empty(band, config.lanes));
+  }
+  window.record.blocks = 0;
   window.context = next;
   window.start = start;
   window.took_pulse = take_pulse;
@@ -979,6 +998,9 @@ uint32_t ModelState::read_register(const Registers& view, uint32_t addr, bool& e
   if (addr >= 0x300 && addr < 0x300 + 4 * slots) {
     return view.slot_energy[(addr - 0x300) >> 2];
   }
+  if (addr >= 0x340 && addr < 0x340 + 4 * slots) {
+    return view.slot_width[(addr - 0x340) >> 2];
+  }
   if (addr >= 0x400 && addr < 0x400 + 16 * carriers) {
     const uint32_t k = (addr - 0x400) >> 4;
     switch (addr & 0xF) {
@@ -1145,6 +1167,15 @@ bool ModelState::write_register(Registers& view, uint32_t addr, uint32_t data,
       return true;
     }
     view.slot_energy[slot] = data & 0xFFFFFF;
+    return false;
+  }
+  if (addr >= 0x340 && addr < 0x340 + 4 * slots) {
+    const int slot = static_cast<int>((addr - 0x340) >> 2);
+    if (slot_in_use(view, slot)) {
+      if (actions) flag_event(cycle, cycle, kProtoRefused);
+      return true;
+    }
+    view.slot_width[slot] = data & 0xFFFF;
     return false;
   }
   return true;

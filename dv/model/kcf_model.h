@@ -140,13 +140,17 @@ struct WindowRecord {
   uint64_t csq_sum;       // S, sum of |c|^2 over every start of the window
   bool published;
   uint64_t injected;      // D, sum of |x - y|^2 over the window's output beats
+  uint64_t band_total;    // F, power of d over every bin of the window's blocks
+  std::vector<uint64_t> band;      // F_k, the part in the bins of carrier k
+  std::vector<bool> empty_band;    // carrier enabled with no bin centre in its band
+  int blocks;             // blocks given to the window
 };
 
 // One weight update of the carrier-weight loop, or the placement of a commit
 struct UpdateRecord {
   uint64_t measured_window;  // window whose S and report were used
   bool commit;               // normalization for a commit, not a measurement
-  bool held;                 // weights held (missing report or S zero)
+  bool held;                 // weights held (missing report, D or F zero)
   uint32_t flags;            // FLAGS bits this update set
   std::vector<int16_t> evm;     // Q8.8 per carrier, CAR_EVM after the update
   std::vector<int16_t> logw;    // Q5.11 per carrier
@@ -163,7 +167,8 @@ struct UpdateRecord {
   std::vector<bool> measured;
   std::vector<int64_t> rho;     // LSB 2^-16, measured carriers only
   uint64_t injected = 0;        // D, LSB 2^-30
-  uint64_t split = 0;           // Q of the bank record, LSB 2^-33
+  uint64_t band_total = 0;      // F, LSB 2^-34
+  std::vector<uint64_t> band;   // F_k
 };
 
 // One pulse build into a bank
@@ -195,6 +200,8 @@ struct EstimateQuery {
   std::vector<uint32_t> power;       // report used
   std::vector<CarrierEntry> table;   // table of the window's bank
   std::vector<uint32_t> weight;      // Q1.17 weights of the window's bank
+  uint64_t band_total;               // F and F_k of the model's own estimate
+  std::vector<uint64_t> band;
   const std::vector<std::array<std::complex<double>, 2>>* difference;  // x - y per beat, LSB 2^-15
 };
 
@@ -260,7 +267,7 @@ class Model {
 
   // For studies only. Every window update takes its estimate from the hook,
   // which then drives the controller, and the model keeps x - y of every
-  // output beat for it.
+  // output beat for it. A hook that returns nothing keeps the band estimate.
   void set_estimate_hook(EstimateHook hook);
 
  private:
@@ -314,3 +321,11 @@ class Model {
 // 12 set_estimate_hook() and EstimateQuery added for studies that replace the
 //    window estimate. The band-energy recipes (fold, FFT, join, band edges and
 //    sums) are in the numerics and are not yet used by the model.
+// 13 The band estimate replaces the split. Every output beat's difference is
+//    folded, transformed and summed per window into F and F_k, with the bands
+//    of SLOT_WIDTH latched at the window start. The update is decided once D,
+//    F and the report are known, with the cycle counts of the band path and
+//    the new C_E and C_U. F = 0 gives QUIET_WINDOW, FLAGS bit 7 is
+//    EMPTY_BAND, and SLOT_WIDTH is refused like SLOT_ENERGY. WindowRecord
+//    gains band_total, band, empty_band and blocks; UpdateRecord.split gives
+//    way to band_total and band.

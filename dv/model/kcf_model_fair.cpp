@@ -16,11 +16,13 @@ constexpr uint64_t kReportSlack = 1024;  // cycles a report may trail its window
 constexpr uint64_t kSumLimit    = (uint64_t{1} << 48) - 1;
 constexpr uint64_t kLengthLimit = (uint64_t{1} << 24) - 1;
 constexpr uint64_t kEnergyKnown = 7;     // D known from e + 7
+constexpr uint64_t kBandSumMask = (uint64_t{1} << 52) - 1;
 
 constexpr uint32_t kMissingReport = 1u << 1;
 constexpr uint32_t kZeroPower     = 1u << 2;
 constexpr uint32_t kSidebandIndex = 1u << 4;
 constexpr uint32_t kQuietWindow   = 1u << 6;
+constexpr uint32_t kEmptyBand     = 1u << 7;
 
 // Register timing in access cycles, see the register events of the window start
 constexpr uint64_t kFlagShows = 3;  // flags set from d + 2
@@ -28,44 +30,7 @@ constexpr uint64_t kHolds     = 1;  // a value held from cycle c is read from c 
 
 uint64_t later(uint64_t cycle, uint64_t delay) { return cycle == kNever ? kNever : cycle + delay; }
 
-// Q of a bank record, LSB 2^-33
-uint64_t split_sum(const BuildResult& record) {
-  uint64_t total = 0;
-  for (size_t k = 0; k < record.table.size(); ++k) {
-    if (!record.table[k].enable) continue;
-    const uint64_t weight = record.weight[k];
-    total += ((weight * weight) >> 17) * record.energy[k];
-  }
-  return total;
-}
-
-Estimate estimate_injected(const EstimateInput& input, uint64_t injected, uint64_t split) {
-  const size_t count = input.enable.size();
-  Estimate result;
-  result.measured.assign(count, false);
-  result.v.assign(count, 0);
-  result.rho.assign(count, 0);
-  result.evm.assign(count, 0);
-  if (split == 0) return result;
-
-  const int64_t common = log2_fixed(injected) - log2_fixed(input.length) - log2_fixed(split) -
-                         (int64_t{17 + input.lambda} << 16);
-  for (size_t k = 0; k < count; ++k) {
-    if (!input.enable[k] || input.weight[k] == 0 || input.energy[k] == 0 ||
-        input.power[k] == 0) {
-      continue;
-    }
-    const int64_t v = common + 2 * log2_fixed(input.weight[k]) + log2_fixed(input.energy[k]) -
-                      log2_fixed(input.power[k]);
-    result.measured[k] = true;
-    result.v[k] = v;
-    result.rho[k] = v - 2 * log2_fixed(input.budget[k]) + (int64_t{32} << 16);
-    result.evm[k] = static_cast<int16_t>(std::clamp<int64_t>((v + 128) >> 8, -32768, 32767));
-  }
-  return result;
-}
-
-// Study estimate in place of the split, in the same formats
+// Study estimate in place of the band estimate, in the same formats
 void replace_estimate(Estimate& result, const EstimateInput& input,
                       const std::vector<double>& evm2) {
   for (size_t k = 0; k < result.measured.size() && k < evm2.size(); ++k) {
@@ -142,7 +107,8 @@ bool ModelState::measured(const Window& window) const {
 // =============================================================================
 
 // Every output beat adds |x - y|^2 over its lanes to the window of its input
-// beat. Called after each pass of the sample path, before any output is taken.
+// beat, and its difference enters the fold of each lane. Called after each
+// pass of the sample path, before any output is taken.
 void ModelState::measure_output() {
   while (measured_beats < output_beats) {
     const size_t back = static_cast<size_t>(output_beats - measured_beats);
@@ -150,18 +116,50 @@ void ModelState::measure_output() {
     const std::array<Sample, 2>& input = held_input.front();
     uint64_t energy = 0;
     std::array<std::complex<double>, 2> difference{};
+    std::vector<BandValue> lane_blocks[2];
+    bool complete = false;
     for (int lane = 0; lane < config.lanes; ++lane) {
       const int64_t d_i = int64_t{input[lane].i} - beat.samples[lane].i;
       const int64_t d_q = int64_t{input[lane].q} - beat.samples[lane].q;
       energy += static_cast<uint64_t>(d_i * d_i + d_q * d_q);
       difference[lane] = std::complex<double>(static_cast<double>(d_i), static_cast<double>(d_q));
+      complete = band_folds[lane].push(static_cast<int32_t>(d_i), static_cast<int32_t>(d_q),
+                                       lane_blocks[lane]);
     }
     if (estimate_hook) difference_log.push_back(difference);
     Window& window = windows[window_at(energy_window, measured_beats)];
     window.record.injected += energy;
+    if (complete) add_block(measured_beats >> 8, lane_blocks);
     held_input.pop_front();
     ++measured_beats;
   }
+}
+
+// Block h belongs to the window of output beat 256 h, and a block before the
+// first window start belongs to none
+void ModelState::add_block(int64_t block, const std::vector<BandValue>* lane_blocks) {
+  Window& window = windows[window_at(band_window, 256 * block)];
+  if (window.record.first_beat < 0) return;
+  const std::vector<BandValue> spectrum =
+      config.lanes == 2 ? band_join(band_fft(lane_blocks[0]), band_fft(lane_blocks[1]))
+                        : band_fft(lane_blocks[0]);
+  BandSums sums;
+  sums.total = window.record.band_total;
+  sums.band = window.record.band;
+  add_block_power(spectrum, window.bands, config.lanes, sums);
+  window.record.band_total = sums.total & kBandSumMask;
+  for (uint64_t& value : sums.band) value &= kBandSumMask;
+  window.record.band = sums.band;
+  ++window.record.blocks;
+}
+
+std::vector<BandEdges> ModelState::window_bands(const std::vector<CarrierEntry>& table) const {
+  std::vector<BandEdges> bands;
+  for (const CarrierEntry& entry : table) {
+    const uint16_t width = static_cast<uint16_t>(regs.slot_width[entry.slot % config.slots]);
+    bands.push_back(band_edges(entry.enable, entry.offset, width));
+  }
+  return bands;
 }
 
 // D of a window is known seven cycles after step N of the next window
@@ -171,6 +169,22 @@ uint64_t ModelState::measure_low(size_t index) const {
 
 uint64_t ModelState::measure_high(size_t index) const {
   return later(step_high(windows[index].end_beat + latency.measure), kEnergyKnown);
+}
+
+// F of a window is known C_B cycles after the push of output beat
+// 256 h + 255 + K_B, h being its last block, and that push is the step of
+// input beat N later
+int64_t ModelState::band_step(size_t index) const {
+  const int64_t last_block = (windows[index].end_beat - 1) >> 8;
+  return 256 * last_block + 255 + latency.band_pushes + latency.measure;
+}
+
+uint64_t ModelState::band_low(size_t index) const {
+  return later(step_low(band_step(index)), static_cast<uint64_t>(latency.band_cycles));
+}
+
+uint64_t ModelState::band_high(size_t index) const {
+  return later(step_high(band_step(index)), static_cast<uint64_t>(latency.band_cycles));
 }
 
 // The record of the bank that the window used, copied at its end. No pass
@@ -185,8 +199,10 @@ uint64_t ModelState::decision_time(size_t index) const {
   const Window& window = windows[index];
   if (window.end_beat < 0 || index + 1 >= windows.size()) return kNever;
   if (!measured(window)) return windows[index + 1].start;
-  const uint64_t known = measure_low(index);
-  if (known == kNever) return kNever;
+  const uint64_t energy = measure_low(index);
+  const uint64_t band = band_low(index);
+  if (energy == kNever || band == kNever) return kNever;
+  const uint64_t known = std::max(energy, band);
   const uint64_t missing = windows[index + 1].start + kReportSlack + 1;
   return std::max(known, window.has_report ? window.report_decided : missing);
 }
@@ -202,14 +218,19 @@ void ModelState::decide_window(size_t index, uint64_t decide) {
   const bool has_report = window.has_report;
   const uint64_t sum = std::min<uint64_t>(window.record.csq_sum, kSumLimit);
   const uint64_t injected = window.record.injected;
+  const uint64_t band_total = window.record.band_total;
   if (measured_beats < window.end_beat) hazard(decide, "injected energy incomplete at the decision");
+  if (measured_beats < 256 * ((window.end_beat - 1) >> 8) + 256) {
+    hazard(decide, "band sums incomplete at the decision");
+  }
   uint32_t flags = 0;
   if (!has_report) flags |= kMissingReport;
-  if (has_report && injected == 0) flags |= kQuietWindow;
+  if (has_report && (injected == 0 || band_total == 0)) flags |= kQuietWindow;
   if (has_report) {
     const std::vector<CarrierEntry>& in_force = windows.back().context.table;
     for (int k = 0; k < config.carriers; ++k) {
       if (in_force[k].enable && window.report_power[k] == 0) flags |= kZeroPower;
+      if (window.record.empty_band[k]) flags |= kEmptyBand;
     }
     const Window& latest = windows.back();
     if (latest.record.committed && (latest.start == decide || latest.start == decide + 1)) {
@@ -218,10 +239,11 @@ void ModelState::decide_window(size_t index, uint64_t decide) {
   }
   const int64_t next_beat = windows[index + 1].record.first_beat;
   auto decide_high = [this, index, report, has_report, next_beat]() {
-    const uint64_t high = measure_high(index);
+    const uint64_t energy = measure_high(index);
+    const uint64_t band = band_high(index);
     const uint64_t end = step_high(next_beat);
-    if (high == kNever || (!has_report && end == kNever)) return kNever;
-    return std::max(high, has_report ? report : end + kReportSlack + 1);
+    if (energy == kNever || band == kNever || (!has_report && end == kNever)) return kNever;
+    return std::max({energy, band, has_report ? report : end + kReportSlack + 1});
   };
   if (flags != 0) {
     add_event(decide + kFlagShows, later(decide_high(), kFlagShows),
@@ -232,7 +254,7 @@ void ModelState::decide_window(size_t index, uint64_t decide) {
   UpdateRecord record{};
   record.measured_window = index;
   record.commit = false;
-  record.held = !has_report || injected == 0;
+  record.held = !has_report || injected == 0 || band_total == 0;
   record.flags = flags;
   record.evm = current_evm();
   record.logw = log_weight;
@@ -240,7 +262,8 @@ void ModelState::decide_window(size_t index, uint64_t decide) {
   record.decide_cycle = decide;
   record.csq_sum = sum;
   record.injected = injected;
-  if (window.context.build) record.split = split_sum(*window.context.build);
+  record.band_total = band_total;
+  record.band = window.record.band;
   record.length = std::min<uint64_t>(
       static_cast<uint64_t>(window.end_beat - std::max<int64_t>(window.record.first_beat, 0)),
       kLengthLimit);
@@ -278,22 +301,23 @@ void ModelState::start_update(Update& update, uint64_t cycle) {
   const std::shared_ptr<const BuildResult> record = bank_record(update.window);
   UpdateRecord& log = update_log[index];
 
-  // Estimate from the bank record, S, L and the latest report taken, which
-  // is the window's own with one report per window
+  // Estimate from D, L and the band sums of the window, copied now, with the
+  // record's enables and budgets and the latest report taken, which is the
+  // window's own with one report per window
   EstimateInput input;
-  input.csq_sum = log.csq_sum;
+  input.injected = log.injected;
   input.length = log.length;
   input.lambda = static_cast<int>(lambda);
+  input.band_total = log.band_total;
+  input.band = log.band;
   input.power = report_taken;
   log.power = report_taken;
   for (int k = 0; k < config.carriers; ++k) {
     input.enable.push_back(record->table[k].enable);
-    input.weight.push_back(record->weight[k]);
-    input.energy.push_back(record->energy[k]);
     input.budget.push_back(record->table[k].budget);
   }
   update.input = input;
-  update.result = estimate_injected(input, log.injected, log.split);
+  update.result = estimate(input);
   if (estimate_hook) hook_estimate(update, *record, log);
 
   // Controller over the carriers in use
@@ -374,6 +398,8 @@ void ModelState::hook_estimate(Update& update, const BuildResult& record,
   query.power = update.input.power;
   query.table = record.table;
   query.weight = record.weight;
+  query.band_total = log.band_total;
+  query.band = log.band;
   query.difference = &difference_log;
   const std::vector<double> evm2 = estimate_hook(query);
   if (!evm2.empty()) replace_estimate(update.result, update.input, evm2);

@@ -40,6 +40,8 @@ struct Latencies {
   int estimate;   // C_E
   int update;     // C_U
   int measure;    // N, enables from a window start to the closing of D
+  int band_pushes;  // K_B, pushes from the last beat of a block to F
+  int band_cycles;  // C_B, cycles from that push until F is known
 
   explicit Latencies(const Config& config);
 };
@@ -82,6 +84,9 @@ struct Window {
   int64_t last_hold_step = -1;  // last step of a peak's bank hold
   uint64_t start = 0;           // window start as assumed, the reset for window 0
   bool took_pulse = false;      // took a pulse built for the table in force
+
+  // Band sums, with the bands latched at the window start
+  std::vector<BandEdges> bands;
 
   // Weight loop
   bool has_report = false;
@@ -144,6 +149,7 @@ struct Registers {
   std::vector<uint32_t> car_evm;
   uint32_t window_count = 0;
   std::vector<uint32_t> slot_energy;
+  std::vector<uint32_t> slot_width;
   std::vector<uint32_t> car_power;
   std::vector<uint32_t> car_weight;
   std::vector<uint32_t> car_logw;
@@ -336,6 +342,10 @@ class ModelState {
   int64_t measured_beats = 0;
   size_t energy_window = 0;
 
+  // Band path, fed with the difference of every output beat
+  std::vector<BandFold> band_folds;
+  size_t band_window = 0;
+
   // Study hook and the difference it reads
   EstimateHook estimate_hook;
   std::vector<std::array<std::complex<double>, 2>> difference_log;
@@ -372,6 +382,11 @@ class ModelState {
   void decide_report(uint64_t cycle);
   uint64_t measure_low(size_t index) const;
   uint64_t measure_high(size_t index) const;
+  int64_t band_step(size_t index) const;
+  uint64_t band_low(size_t index) const;
+  uint64_t band_high(size_t index) const;
+  std::vector<BandEdges> window_bands(const std::vector<CarrierEntry>& table) const;
+  void add_block(int64_t block, const std::vector<BandValue>* lane_blocks);
   uint64_t decision_time(size_t index) const;
   void decide_window(size_t index, uint64_t decide);
   uint64_t update_candidate(const Update& update) const;

@@ -375,15 +375,13 @@ Estimate estimate(const EstimateInput& input) {
   result.v.assign(count, 0);
   result.rho.assign(count, 0);
   result.evm.assign(count, 0);
-  const int64_t common = log2_fixed(input.csq_sum) - log2_fixed(input.length) -
-                         (int64_t{40 + input.lambda} << 16);
+  if (input.injected == 0 || input.band_total == 0) return result;
+
+  const int64_t common = log2_fixed(input.injected) - log2_fixed(input.band_total) -
+                         log2_fixed(input.length) - (int64_t{input.lambda} << 16);
   for (size_t k = 0; k < count; ++k) {
-    if (!input.enable[k] || input.weight[k] == 0 || input.energy[k] == 0 ||
-        input.power[k] == 0) {
-      continue;
-    }
-    const int64_t v = common + 2 * log2_fixed(input.weight[k]) + log2_fixed(input.energy[k]) -
-                      log2_fixed(input.power[k]);
+    if (!input.enable[k] || input.power[k] == 0 || input.band[k] == 0) continue;
+    const int64_t v = common + log2_fixed(input.band[k]) - log2_fixed(input.power[k]);
     result.measured[k] = true;
     result.v[k] = v;
     result.rho[k] = v - 2 * log2_fixed(input.budget[k]) + (int64_t{32} << 16);

@@ -113,7 +113,7 @@ uint32_t prototype_energy(const uint32_t* words, double beta = 1.0);
 // Weight loop
 // =============================================================================
 
-// Base-2 logarithm of an unsigned integer of up to 48 bits, LSB 2^-16
+// Base-2 logarithm of an unsigned integer of up to 58 bits, LSB 2^-16
 int64_t log2_fixed(uint64_t value);
 
 // Division truncated toward zero, zero for a zero divisor
@@ -125,14 +125,15 @@ struct LogLimits {
   int64_t clamp(int64_t value) const;
 };
 
-// Per-carrier inputs of a window update, taken from the bank record
+// Inputs of a window update: D, L and the band sums of the window, and the
+// enables, budgets and report of its record
 struct EstimateInput {
-  uint64_t csq_sum;  // S, LSB 2^-20
-  uint64_t length;   // L, beats
-  int lambda;        // 1 in the large build, 0 in the small build
+  uint64_t injected;    // D, LSB 2^-30
+  uint64_t length;      // L, beats
+  int lambda;           // 1 in the large build, 0 in the small build
+  uint64_t band_total;  // F, LSB 2^-34
+  std::vector<uint64_t> band;  // F_k
   std::vector<bool> enable;
-  std::vector<uint32_t> weight;
-  std::vector<uint32_t> energy;
   std::vector<uint16_t> budget;
   std::vector<uint32_t> power;
 };
@@ -208,7 +209,7 @@ class BandFold {
 // Twiddle W_length^exponent with the rounding and saturation of the rotator
 BandValue band_rotate(BandValue value, int exponent, int length);
 
-// 256-point radix-2^2 FFT of a block, natural order, scaled by 1/256
+// 256-point radix-4 FFT of a block, natural order, scaled by 1/256
 std::vector<BandValue> band_fft(const std::vector<BandValue>& block);
 
 // Two lanes joined into 512 points

@@ -65,6 +65,7 @@ constexpr uint32_t kWindowCount = 0x064;
 constexpr uint32_t kCarOffset = 0x100;
 constexpr uint32_t kCarConfig = 0x104;
 constexpr uint32_t kSlotEnergy = 0x300;
+constexpr uint32_t kSlotWidth = 0x340;
 constexpr uint32_t kCarPower = 0x400;
 constexpr uint32_t kCarWeight = 0x408;
 constexpr uint32_t kAcceptedLast = 0x500;
@@ -1631,42 +1632,53 @@ void test_log2() {
 }
 
 // Two carriers with powers of two everywhere, so every logarithm is exact:
-// S = 2^30, L = 2^13, w = 2^16, E = 2^15, P = 2^20 and 2^18, B = 2^12.
-// X = (30 - 13 - 40 - lambda) 2^16, V = X + (32 + 15 - 20 or 18) 2^16, and
+// D = 2^40, L = 2^13, F = 2^30, F_k = 2^28 and 2^27, P = 2^20 and 2^18,
+// B = 2^12. V = (40 + 28 - 30 - 13 - 20 - lambda) 2^16 for carrier 0 and
+// (40 + 27 - 30 - 13 - 18 - lambda) 2^16 for carrier 1, and
 // rho = V - 24 2^16 + 32 2^16.
 void test_estimate_hand() {
   for (int lambda = 0; lambda < 2; ++lambda) {
     kcf::EstimateInput input;
-    input.csq_sum = uint64_t{1} << 30;
+    input.injected = uint64_t{1} << 40;
     input.length = 1u << 13;
     input.lambda = lambda;
+    input.band_total = uint64_t{1} << 30;
+    input.band = {uint64_t{1} << 28, uint64_t{1} << 27, uint64_t{1} << 20};
     input.enable = {true, true, false};
-    input.weight = {65536, 65536, 0};
-    input.energy = {32768, 32768, 32768};
     input.budget = {4096, 4096, 4096};
     input.power = {1u << 20, 1u << 18, 1u << 18};
     const kcf::Estimate result = kcf::estimate(input);
-    const int64_t v0 = 4 - lambda;
+    const int64_t v0 = 5 - lambda;
     check(result.measured[0] && result.measured[1] && !result.measured[2],
           "carriers 0 and 1 measured");
-    check(result.v[0] == (v0 << 16) && result.v[1] == ((v0 + 2) << 16), "V = 4 - lambda and 6 - lambda");
-    check(result.rho[0] == ((v0 + 8) << 16) && result.rho[1] == ((v0 + 10) << 16),
-          "rho = 12 - lambda and 14 - lambda");
-    check(result.evm[0] == 256 * v0 && result.evm[1] == 256 * (v0 + 2), "CAR_EVM 256 V");
+    check(result.v[0] == (v0 << 16) && result.v[1] == ((v0 + 1) << 16),
+          "V = 5 - lambda and 6 - lambda");
+    check(result.rho[0] == ((v0 + 8) << 16) && result.rho[1] == ((v0 + 9) << 16),
+          "rho = 13 - lambda and 14 - lambda");
+    check(result.evm[0] == 256 * v0 && result.evm[1] == 256 * (v0 + 1), "CAR_EVM 256 V");
   }
 
-  // A zero weight, energy or power leaves a carrier unmeasured
+  // A zero power or band sum leaves a carrier unmeasured, and D or F zero
+  // leaves every carrier unmeasured
   kcf::EstimateInput input;
-  input.csq_sum = 1;
+  input.injected = 1;
   input.length = 1;
   input.lambda = 1;
-  input.enable = {true, true, true};
-  input.weight = {0, 1, 1};
-  input.energy = {1, 0, 1};
+  input.band_total = 1;
+  input.band = {0, 1, 1};
+  input.enable = {true, true, false};
   input.budget = {0, 0, 0};
-  input.power = {1, 1, 0};
+  input.power = {1, 0, 1};
   const kcf::Estimate none = kcf::estimate(input);
   check(!none.measured[0] && !none.measured[1] && !none.measured[2], "zero inputs not measured");
+  input.power = {1, 1, 1};
+  input.band = {1, 1, 1};
+  check(kcf::estimate(input).measured[1], "carrier 1 measured");
+  input.band_total = 0;
+  check(!kcf::estimate(input).measured[1], "F = 0 measures no carrier");
+  input.band_total = 1;
+  input.injected = 0;
+  check(!kcf::estimate(input).measured[1], "D = 0 measures no carrier");
 }
 
 // From rho = 11 and 13 (2^16) the midpoint is 12, e = -2048 and 2048, and
@@ -1773,34 +1785,70 @@ struct LoopCarrier {
   int slot;
   uint16_t budget;
   uint32_t energy;
+  uint16_t width = 200;  // SLOT_WIDTH, one bin centre or two around 256 k
+  int32_t shift = 0;     // added to the offset of 256 k units
 };
 
+std::vector<uint64_t> padded(std::vector<uint64_t> values, int count) {
+  values.resize(static_cast<size_t>(count), 0);
+  return values;
+}
+
+// Options of a loop run: DP_LEVEL of every iteration, and a report sent 100
+// beats into window 2
+struct LoopOptions {
+  uint16_t level = 0;
+  std::vector<uint32_t> early_report;
+};
+
+// Band path timing: F is known C_B cycles after the push of output beat
+// 256 h + 255 + K_B, and the update cycle counts
+constexpr int kBandPushes = 304;
+constexpr int kBandCycles = 32;
+
+uint64_t estimate_cycles_of(const kcf::Config& config) {
+  return 62 + 61 * static_cast<uint64_t>(config.carriers);
+}
+
+uint64_t update_cycles_of(const kcf::Config& config) {
+  return 180 + 99 * static_cast<uint64_t>(config.carriers);
+}
+
 // Commits the carriers, sends window 1 with isolated peaks and the first
-// N + 10 beats of window 2, whose first beat is accepted in cycle c
+// N + K_B + 10 beats of window 2, whose first beat is accepted in cycle c.
+// Carrier k sits at 256 k units of Fs / 2^16.
 class LoopRun {
  public:
-  LoopRun(const kcf::Config& config, const std::vector<LoopCarrier>& carriers, int peaks)
+  LoopRun(const kcf::Config& config, const std::vector<LoopCarrier>& carriers, int peaks,
+          kcf::Sample peak = kcf::Sample{24000, 3000}, const LoopOptions& options = {})
       : driver(config), carriers_(carriers) {
     measure = config.latency;
-    estimate_cycles = 62 + 81 * static_cast<uint64_t>(config.carriers);
-    update_cycles = 180 + 119 * static_cast<uint64_t>(config.carriers);
+    lead = measure + kBandPushes + 10;
+    estimate_cycles = estimate_cycles_of(config);
+    update_cycles = update_cycles_of(config);
     std::vector<Carrier> table;
     for (size_t k = 0; k < carriers.size(); ++k) {
       const LoopCarrier& carrier = carriers[k];
       driver.load_prototype(carrier.slot, lowpass_prototype(0.3 - 0.05 * static_cast<double>(k)));
       driver.write(kSlotEnergy + 4 * carrier.slot, carrier.energy);
+      driver.write(kSlotWidth + 4 * carrier.slot, carrier.width);
       driver.write(0x108 + 16 * static_cast<uint32_t>(k), carrier.budget);
-      table.push_back({static_cast<int32_t>(0x01000000 * k), carrier.slot});
+      table.push_back({static_cast<int32_t>(0x01000000 * k) + (carrier.shift << 16), carrier.slot});
+    }
+    if (options.level != 0) {
+      for (int i = 0; i < config.iterations; ++i) driver.write(0x070 + 4 * i, options.level);
     }
     driver.commit(table, 0x6000, 8);
     driver.wait(3000);
 
     samples_.assign(static_cast<size_t>(8192 * config.lanes), kcf::Sample{0, 0});
-    for (int k = 0; k < peaks; ++k) samples_[1000 + 400 * k] = kcf::Sample{24000, 3000};
+    for (int k = 0; k < peaks; ++k) samples_[1000 + 400 * k] = peak;
     driver.stream(samples_, true);
     window_beat = driver.model().beats_pushed();
     window_accept = driver.cycle() + 1;
-    driver.zeros(measure + 10, true);
+    driver.zeros(100, true);
+    if (!options.early_report.empty()) early_last = report(options.early_report);
+    driver.zeros(lead - 100, false);
   }
 
   // S of window 1 from the logged starts
@@ -1812,34 +1860,64 @@ class LoopRun {
     return total;
   }
 
+  // Difference of window 1's output beat and lane, zero outside the window
+  std::complex<int64_t> difference(int64_t beat, int lane) const {
+    if (beat < 0 || beat >= 8192) return {0, 0};
+    const kcf::OutputBeat& out = driver.outputs().at(static_cast<size_t>(beat));
+    const kcf::Sample in = samples_[static_cast<size_t>(beat) * driver.config().lanes + lane];
+    return {int64_t{in.i} - out.samples[lane].i, int64_t{in.q} - out.samples[lane].q};
+  }
+
   // D of window 1 from the samples sent and the output beats
   uint64_t injected() const {
-    const int lanes = driver.config().lanes;
     uint64_t total = 0;
-    for (const kcf::OutputBeat& out : driver.outputs()) {
-      if (out.index >= 8192) break;
-      for (int lane = 0; lane < lanes; ++lane) {
-        const kcf::Sample in = samples_[out.index * lanes + lane];
-        const int64_t d_i = int64_t{in.i} - out.samples[lane].i;
-        const int64_t d_q = int64_t{in.q} - out.samples[lane].q;
-        total += static_cast<uint64_t>(d_i * d_i + d_q * d_q);
+    for (int64_t beat = 0; beat < 8192; ++beat) {
+      for (int lane = 0; lane < driver.config().lanes; ++lane) {
+        total += static_cast<uint64_t>(std::norm(difference(beat, lane)));
       }
     }
     return total;
   }
 
-  // Q of the bank record of window 1
-  uint64_t split() const {
-    const std::vector<uint32_t>& weight = driver.model().builds().front().weight;
-    uint64_t total = 0;
+  // F and F_k of window 1. Block h holds beats 256 (h - 1) to 256 h + 255 and
+  // belongs to the window of beat 256 h, so window 1 (beats 0 to 8191) has
+  // blocks 0 to 31 and block 0 starts from zeros.
+  kcf::BandSums bands() const {
+    const int lanes = driver.config().lanes;
+    std::vector<kcf::BandEdges> edges;
     for (size_t k = 0; k < carriers_.size(); ++k) {
-      total += ((uint64_t{weight[k]} * weight[k]) >> 17) * carriers_[k].energy;
+      const int32_t centre = 256 * static_cast<int32_t>(k) + carriers_[k].shift;
+      const int32_t low = centre - carriers_[k].width / 2;
+      edges.push_back(kcf::BandEdges{true, low, low + carriers_[k].width});
     }
-    return total;
+    kcf::BandSums sums;
+    sums.band.assign(edges.size(), 0);
+    for (int64_t h = 0; h < 32; ++h) {
+      std::vector<kcf::BandValue> block[2];
+      for (int lane = 0; lane < lanes; ++lane) {
+        kcf::BandFold fold(lanes, lane);
+        for (int64_t beat = 256 * (h - 1); beat < 256 * h + 256; ++beat) {
+          const std::complex<int64_t> d = difference(beat, lane);
+          fold.push(static_cast<int32_t>(d.real()), static_cast<int32_t>(d.imag()), block[lane]);
+        }
+      }
+      const std::vector<kcf::BandValue> spectrum =
+          lanes == 2 ? kcf::band_join(kcf::band_fft(block[0]), kcf::band_fft(block[1]))
+                     : kcf::band_fft(block[0]);
+      kcf::add_block_power(spectrum, edges, lanes, sums);
+    }
+    return sums;
   }
 
-  // Window start t = c + 1, e = t + N, D known from e + 7
-  uint64_t known() const { return window_accept + measure + 8; }
+  // D is known 7 cycles after the step of input beat 8192 + N, the first
+  // beat of window 2 plus N, and F C_B cycles after the step of input beat
+  // 8191 + K_B + N. With the sink open a beat's step is the cycle after its
+  // acceptance.
+  uint64_t known() const {
+    const std::vector<uint64_t>& accepted = driver.accepted();
+    return std::max(accepted.at(8192 + measure) + 1 + 7,
+                    accepted.at(8191 + kBandPushes + measure) + 1 + kBandCycles);
+  }
 
   // Sends a report and returns the cycle of its last beat
   uint64_t report(const std::vector<uint32_t>& power) {
@@ -1854,7 +1932,7 @@ class LoopRun {
 
   // Rest of window 2 and the first beats of window 3
   void finish() {
-    driver.zeros(8192 - measure - 10, false);
+    driver.zeros(8192 - lead, false);
     driver.zeros(16, true);
   }
 
@@ -1864,18 +1942,17 @@ class LoopRun {
               std::vector<uint32_t>& next_weight, std::vector<bool>& use) const {
     const int count = driver.config().carriers;
     const int lambda = driver.config().lanes == 2 ? 1 : 0;
-    const int64_t x = doc_log2(injected()) - doc_log2(8192) - doc_log2(split()) -
-                      (int64_t{17 + lambda} << 16);
+    const kcf::BandSums sums = bands();
+    const int64_t x = doc_log2(injected()) - doc_log2(sums.total) - doc_log2(8192) -
+                      (int64_t{lambda} << 16);
     std::vector<int64_t> rho(count, 0);
     use.assign(count, false);
     std::vector<bool> enabled(count, false);
     evm.assign(count, 0);
-    const std::vector<uint32_t> weight = driver.model().builds().front().weight;
     for (size_t k = 0; k < carriers_.size(); ++k) {
       enabled[k] = true;
-      if (power[k] == 0) continue;
-      const int64_t v = x + 2 * doc_log2(weight[k]) + doc_log2(carriers_[k].energy) -
-                        doc_log2(power[k]);
+      if (power[k] == 0 || sums.band[k] == 0) continue;
+      const int64_t v = x + doc_log2(sums.band[k]) - doc_log2(power[k]);
       rho[k] = v - 2 * doc_log2(carriers_[k].budget) + (int64_t{32} << 16);
       evm[k] = static_cast<int16_t>(std::clamp<int64_t>((v + 128) >> 8, -32768, 32767));
       use[k] = carriers_[k].budget != 0;
@@ -1888,10 +1965,12 @@ class LoopRun {
 
   Driver driver;
   int measure;
+  int lead;
   uint64_t estimate_cycles;
   uint64_t update_cycles;
   uint64_t window_beat = 0;
   uint64_t window_accept = 0;
+  uint64_t early_last = 0;
 
  private:
   std::vector<LoopCarrier> carriers_;
@@ -1952,8 +2031,12 @@ void test_loop_update(const kcf::Config& config) {
   check(update.measured_window == 1 && update.moved && update.decide_cycle == decide &&
             update.start_cycle == start && update.csq_sum == run.sum() && update.length == 8192,
         "update record of window 1");
-  check(update.injected == run.injected() && update.split == run.split(),
-        "D and Q of window 1 recomputed from the samples and the record");
+  const kcf::BandSums sums = run.bands();
+  check(update.injected == run.injected() && update.band_total == sums.total &&
+            update.band == padded(sums.band, config.carriers),
+        "D, F and F_k of window 1 recomputed from the samples");
+  check(sums.band[0] > 0 && sums.band[1] > 0 && sums.total > sums.band[0] + sums.band[1],
+        "both bands hold part of F");
   check(model.hazards().empty(), "no hazard");
 }
 
@@ -2055,6 +2138,95 @@ void test_loop_quiet(const kcf::Config& config) {
   check(model.apb_read(kCarWeight, done + 2).data == 65536, "weights held");
   const kcf::UpdateRecord& update = model.updates().back();
   check(update.held && !update.started && update.flags == 0x40, "update held");
+  check(model.hazards().empty(), "no hazard");
+}
+
+// A lone peak just above the threshold with every level at 1.0 changes a few
+// samples by one or two LSB, so D is above zero while the rounding of the
+// fold and the FFT leaves no power in any bin: QUIET_WINDOW, everything held
+void test_loop_band_quiet(const kcf::Config& config) {
+  LoopOptions options;
+  options.level = 0x8000;
+  for (int16_t height = 12289; height < 12320; ++height) {
+    LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000}}, 1, kcf::Sample{height, 0}, options);
+    if (run.injected() == 0) continue;
+    kcf::Model& model = run.driver.model();
+    check(run.bands().total == 0, "F zero with D " + std::to_string(run.injected()));
+    const uint64_t last = run.report({1u << 20, 1u << 17});
+    const uint64_t decide = std::max(run.known(), last + 1);
+    check(model.apb_read(kFlags, decide + 2).data == 0, "QUIET_WINDOW not yet seen at d + 2");
+    check(model.apb_read(kFlags, decide + 3).data == 0x40, "QUIET_WINDOW seen at d + 3");
+    const uint64_t done = decide + 1 + run.update_cycles + 2000;
+    check(model.apb_read(kStatus, done).data == 0x9, "no build");
+    check(model.apb_read(0x404, done + 1).data == 0, "CAR_EVM held");
+    const kcf::UpdateRecord& update = model.updates().back();
+    check(update.held && !update.started && update.flags == 0x40 && update.injected > 0 &&
+              update.band_total == 0,
+          "update held with D above zero and F zero");
+    check(model.hazards().empty(), "no hazard");
+    std::printf("  peak of %d LSB gives D %llu and F 0\n", height,
+                static_cast<unsigned long long>(update.injected));
+    return;
+  }
+  check(false, "no peak height gave D above zero");
+}
+
+// Carrier 1 has a band of 64 units around 320, between two bin centres, so
+// EMPTY_BAND is set and only carrier 0 is measured
+void test_loop_empty_band(const kcf::Config& config) {
+  LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000, 64, 64}}, 6);
+  kcf::Model& model = run.driver.model();
+  const std::vector<uint32_t> power = {1u << 20, 1u << 17};
+  const uint64_t last = run.report(power);
+  const uint64_t decide = std::max(run.known(), last + 1);
+  std::vector<int16_t> evm;
+  std::vector<int64_t> lw;
+  std::vector<uint32_t> weight;
+  std::vector<bool> use;
+  run.expect(power, {0, 0, 0, 0, 0, 0, 0, 0}, evm, lw, weight, use);
+  check(use[0] && !use[1], "carrier 0 alone in use");
+  check(model.apb_read(kFlags, decide + 2).data == 0, "EMPTY_BAND not yet seen at d + 2");
+  check(model.apb_read(kFlags, decide + 3).data == 0x80, "EMPTY_BAND seen at d + 3");
+  const uint64_t shown = decide + 1 + run.estimate_cycles + 1;
+  check(model.apb_read(0x404, shown).data == static_cast<uint16_t>(evm[0]), "CAR_EVM 0");
+  check(model.apb_read(0x404 + 16, shown + 1).data == 0, "CAR_EVM 1 kept");
+  check(model.apb_read(kCarWeight + 16, shown + run.update_cycles).data == 65536,
+        "weights kept with one carrier in use");
+  const kcf::WindowRecord& window = model.windows().at(1);
+  check(window.empty_band.at(1) && !window.empty_band.at(0) && window.band.at(1) == 0,
+        "band of carrier 1 empty and its sum zero");
+  check(model.updates().back().started && !model.updates().back().moved, "estimate only");
+  check(model.hazards().empty(), "no hazard");
+}
+
+// A report 100 beats into window 2 decides before D and F are known, so the
+// update waits for F, which comes after D
+void test_loop_band_timing(const kcf::Config& config) {
+  LoopOptions options;
+  options.early_report = {1u << 20, 1u << 17};
+  LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000}}, 6, kcf::Sample{24000, 3000}, options);
+  kcf::Model& model = run.driver.model();
+  const uint64_t decide = run.known();
+  check(run.early_last + 1 < decide, "report decided before F is known");
+  std::vector<int16_t> evm;
+  std::vector<int64_t> lw;
+  std::vector<uint32_t> weight;
+  std::vector<bool> use;
+  run.expect(options.early_report, {0, 0, 0, 0, 0, 0, 0, 0}, evm, lw, weight, use);
+  const uint64_t shown = decide + 1 + run.estimate_cycles;
+  check(model.apb_read(0x404, shown).data == 0, "CAR_EVM not yet seen at u + C_E");
+  check(model.apb_read(0x404, shown + 1).data == static_cast<uint16_t>(evm[0]),
+        "CAR_EVM seen at u + C_E + 1");
+  run.driver.set_cycle(shown + 2);
+  run.finish();
+  kcf::UpdateRecord update{};
+  for (const kcf::UpdateRecord& record : model.updates()) {
+    if (!record.commit && record.measured_window == 1) update = record;
+  }
+  check(update.measured_window == 1 && update.decide_cycle == decide &&
+            update.start_cycle == decide + 1,
+        "decided when F is known, at " + std::to_string(update.decide_cycle) + " against " +
+            std::to_string(decide));
   check(model.hazards().empty(), "no hazard");
 }
 
@@ -2203,7 +2375,7 @@ void test_loop_commit_at_start(const kcf::Config& config) {
     LoopRun run(config, {{0, 4096, 30000}, {1, 8192, 20000}}, 6);
     kcf::Model& model = run.driver.model();
     run.report({1u << 20, 1u << 17});
-    run.driver.zeros(8192 - run.measure - 10, false);
+    run.driver.zeros(8192 - run.lead, false);
     check(model.apb_read(kStatus, run.driver.cycle() + 1).data == 0xD, "update pulse ready");
 
     // Window 3 starts in cycle t, with the CTRL write in access cycle t + offset
@@ -2278,6 +2450,14 @@ void test_registers(const kcf::Config& config) {
   const uint32_t beyond_iteration = 0x500 + 32 * config.iterations;
   check(driver.read(beyond_iteration).error, "iteration beyond the build is unmapped");
 
+  // SLOT_WIDTH resets to zero and keeps bits 15 to 0
+  check(driver.read(kSlotWidth + 4).data == 0, "SLOT_WIDTH reset");
+  check(!driver.write(kSlotWidth + 4, 0xABCD1234) && driver.read(kSlotWidth + 4).data == 0x1234,
+        "SLOT_WIDTH bits 15 to 0");
+  const uint32_t beyond_slot = kSlotWidth + 4 * static_cast<uint32_t>(config.slots);
+  check(driver.write(beyond_slot, 1) && driver.read(beyond_slot).error,
+        "width beyond the build's slots is unmapped");
+
   // Prototype address increments and wraps
   driver.write(kProtoAddr, (2u << 8) | 127u);
   driver.write(kProtoData, 0xAAAA5555);
@@ -2295,6 +2475,8 @@ void test_registers(const kcf::Config& config) {
   check(driver.read(kProtoAddr).data == ((2u << 8) | 5u), "refused write keeps the address");
   check((driver.read(kFlags).data & 0x8) != 0, "PROTO_REFUSED set");
   check(driver.write(kSlotEnergy + 8, 5), "energy write to a slot in use is refused");
+  check(driver.write(kSlotWidth + 8, 5) && driver.read(kSlotWidth + 8).data == 0,
+        "width write to a slot in use is refused");
   driver.wait(3);
   check(!driver.write(kFlags, 0x8) && (driver.read(kFlags).data & 0x8) == 0, "W1C clears");
   if (config.slots < 16) {
@@ -2382,6 +2564,9 @@ int main() {
     run_case("loop_update" + suffix, [&] { test_loop_update(config); });
     run_case("loop_zero_power" + suffix, [&] { test_loop_zero_power(config); });
     run_case("loop_quiet" + suffix, [&] { test_loop_quiet(config); });
+    run_case("loop_band_quiet" + suffix, [&] { test_loop_band_quiet(config); });
+    run_case("loop_empty_band" + suffix, [&] { test_loop_empty_band(config); });
+    run_case("loop_band_timing" + suffix, [&] { test_loop_band_timing(config); });
     run_case("loop_missing" + suffix, [&] { test_loop_missing(config); });
     run_case("loop_one_carrier" + suffix, [&] { test_loop_one_carrier(config); });
     run_case("loop_two_reports" + suffix, [&] { test_loop_two_reports(config); });

@@ -58,6 +58,7 @@ constexpr uint32_t act_offset(int k) { return 0x200 + 16 * k; }
 constexpr uint32_t act_config(int k) { return 0x204 + 16 * k; }
 constexpr uint32_t act_budget(int k) { return 0x208 + 16 * k; }
 constexpr uint32_t slot_energy(int s) { return 0x300 + 4 * s; }
+constexpr uint32_t slot_width(int s) { return 0x340 + 4 * s; }
 constexpr uint32_t car_power(int k) { return 0x400 + 16 * k; }
 constexpr uint32_t car_evm(int k) { return 0x404 + 16 * k; }
 constexpr uint32_t car_weight(int k) { return 0x408 + 16 * k; }
@@ -82,6 +83,7 @@ constexpr uint32_t kFlagRefused    = 1u << 3;
 constexpr uint32_t kFlagSideband   = 1u << 4;
 constexpr uint32_t kFlagShort      = 1u << 5;
 constexpr uint32_t kFlagQuiet      = 1u << 6;
+constexpr uint32_t kFlagEmptyBand  = 1u << 7;
 
 constexpr uint32_t kBuildIterationsShift = 4;
 constexpr uint32_t kBuildGeneratorsShift = 8;
@@ -89,6 +91,7 @@ constexpr uint32_t kBuildCarriersShift   = 12;
 constexpr uint32_t kBuildSlotsShift      = 16;
 constexpr uint32_t kConfigEnable         = 1u << 0;
 constexpr uint32_t kSlotShift            = 8;  // CAR_CONFIG and PROTO_ADDR
+constexpr uint32_t kSlotWidthMask        = 0xFFFF;
 
 constexpr uint32_t kIdValue          = 0x4B434601;
 constexpr uint32_t kThresholdReset   = 0x8000;

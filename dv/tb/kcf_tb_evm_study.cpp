@@ -557,7 +557,8 @@ void study_plan(TestContext& context, const EvmStudyPlan& plan, std::vector<Tall
         switch (candidate.kind) {
           case Kind::Present:
             for (int k = 0; k < carriers; ++k) {
-              estimate[k] = std::pow(2.0, update.evm[k] / 256.0);
+              estimate[k] = injected * present_share[k] / split /
+                            (samples * update.power[k] / kFullScale);
             }
             break;
           case Kind::PulseSplit: {
@@ -674,6 +675,10 @@ kcf::BandSums recipe_sums(const std::vector<std::array<Complex, 2>>& difference,
 // Band estimate in the loop
 // =============================================================================
 
+// The model's own band sums of every window update, checked against the
+// recipes run on each block apart and against the study form, and the loop
+// gain that the estimate gives. The hook returns nothing, so the model keeps
+// its estimate.
 void use_band_estimate(Scenario& scenario, Replay& replay, LoopGain* gain) {
   Bench& bench = scenario.bench();
   const int lanes = bench.config().lanes;
@@ -696,7 +701,9 @@ void use_band_estimate(Scenario& scenario, Replay& replay, LoopGain* gain) {
   replay.model().set_estimate_hook([=](const kcf::EstimateQuery& query) {
     const std::vector<Band> bands = plan_bands(*source, query.table, carriers);
     const size_t end = static_cast<size_t>(query.end_beat) * lanes;
-    if (query.difference->size() * lanes < end) return std::vector<double>{};
+    if (query.difference->size() * lanes < end) {
+      checker->fail("differences of the window incomplete at its update");
+    }
     std::vector<Complex> d(end);
     for (size_t n = 0; n < end; ++n) d[n] = (*query.difference)[n / lanes][n % lanes] / 32768.0;
     FixedStats stats;
@@ -704,7 +711,7 @@ void use_band_estimate(Scenario& scenario, Replay& replay, LoopGain* gain) {
         fixed_energy(d, static_cast<size_t>(query.first_beat) * lanes, end, bands,
                      source->symbol_length(), candidate, lanes, stats);
 
-    // The same by the recipes of the specification, which must agree
+    // The recipes, the study form and the model's sums must agree
     std::vector<kcf::BandEdges> edges;
     for (int k = 0; k < carriers; ++k) {
       const int width = static_cast<int>(
@@ -714,12 +721,14 @@ void use_band_estimate(Scenario& scenario, Replay& replay, LoopGain* gain) {
     }
     const kcf::BandSums sums =
         recipe_sums(*query.difference, query.first_beat, query.end_beat, edges, lanes);
-    if (static_cast<double>(sums.total) != energy.total) {
-      checker->fail("band sums of the recipes differ from the study form");
+    if (static_cast<double>(sums.total) != energy.total || sums.total != query.band_total) {
+      checker->fail("band sums of the recipes, the study form and the model differ");
     }
     for (int k = 0; k < carriers; ++k) {
-      if (static_cast<double>(sums.band[k]) != energy.inside[k]) {
-        checker->fail("band sum of carrier " + std::to_string(k) + " differs from the study form");
+      if (static_cast<double>(sums.band[k]) != energy.inside[k] ||
+          sums.band[k] != query.band.at(k)) {
+        checker->fail("band sum of carrier " + std::to_string(k) +
+                      " differs between the recipes, the study form and the model");
       }
     }
 
@@ -759,7 +768,7 @@ void use_band_estimate(Scenario& scenario, Replay& replay, LoopGain* gain) {
       ++gain->pairs;
     }
     *previous = Previous{usable ? query.end_beat : -1, offsets, log_weight, log_evm};
-    return evm2;
+    return std::vector<double>{};
   });
 }
 

@@ -354,6 +354,7 @@ double weight_bound(int64_t outside, double mean, int count) {
 // =============================================================================
 
 constexpr int kHeldWindows[] = {2, 4};
+constexpr int kDrainWindows[] = {3, 5};  // held while F of the window before drains
 constexpr uint64_t kHoldCycles = 3000;
 constexpr int kReportDelay = 200;
 
@@ -362,6 +363,8 @@ struct LoopRun {
   std::vector<uint64_t> output;
   uint64_t cycles = 0;
 };
+
+bool listed(const int* first, const int* last, int w) { return std::find(first, last, w) != last; }
 
 LoopRun backpressure_run(TestContext& context, bool hold) {
   Bench& bench = context.bench;
@@ -378,14 +381,21 @@ LoopRun backpressure_run(TestContext& context, bool hold) {
   const int windows = 7;
   for (int w = 0; w < windows; ++w) scenario.queue_window(kWindowBeats);
 
+  // A hold after the marker stalls D and F of the window before. A hold
+  // K_B / 2 beats past the latency comes after D is known, while the output
+  // beats that complete F still wait.
   LoopRun run;
+  std::vector<uint64_t> drain_holds(windows, 0);
   const uint64_t begin = bench.cycle();
   for (int w = 0; w < windows; ++w) {
     const uint64_t marker = scenario.marker_beats()[w];
-    const bool held = std::find(std::begin(kHeldWindows), std::end(kHeldWindows), w) !=
-                      std::end(kHeldWindows);
-    if (hold && held) {
+    if (hold && listed(std::begin(kHeldWindows), std::end(kHeldWindows), w)) {
       scenario.run_to(marker + 3);
+      bench.hold_output(kHoldCycles);
+    }
+    if (hold && listed(std::begin(kDrainWindows), std::end(kDrainWindows), w)) {
+      scenario.run_to(marker + bench.latency() + kBandPushes / 2);
+      drain_holds[w] = bench.cycle();
       bench.hold_output(kHoldCycles);
     }
     scenario.run_to(marker + kSnapshotBeats);
@@ -397,18 +407,25 @@ LoopRun backpressure_run(TestContext& context, bool hold) {
   run.output = bench.output_words();
   run.cycles = bench.cycle() - begin;
 
-  // The stall must have put S of the window after its report
+  // The stalls must have put the decision after them. Window w of the model
+  // ends at marker w.
   if (hold) {
     const std::vector<kcf::WindowRecord>& records = bench.model().windows();
-    for (int w : kHeldWindows) {
+    auto decided_after = [&](int w, uint64_t cycle, const std::string& what) {
       bool found = false;
       for (const kcf::UpdateRecord& update : bench.model().updates()) {
         if (update.commit || update.measured_window != static_cast<uint64_t>(w)) continue;
         found = true;
-        require(bench, update.decide_cycle >= records.at(w + 1).start_cycle + kHoldCycles,
-                "update of window " + std::to_string(w) + " decided after the stall");
+        require(bench, update.decide_cycle >= cycle,
+                "update of window " + std::to_string(w) + " decided after " + what);
       }
       require(bench, found, "update of window " + std::to_string(w));
+    };
+    for (int w : kHeldWindows) {
+      decided_after(w, records.at(w + 1).start_cycle + kHoldCycles, "the stall");
+    }
+    for (int w : kDrainWindows) {
+      decided_after(w, drain_holds[w] + kHoldCycles, "the stall in the drain of F");
     }
   }
   bench.note((hold ? "held run: " : "flowing run: ") + describe(run.windows.back()) + ", " +
@@ -423,7 +440,7 @@ void test_fair_backpressure(TestContext& context) {
   const LoopRun held = backpressure_run(context, true);
   const LoopRun flowing = backpressure_run(context, false);
 
-  require(bench, held.cycles >= flowing.cycles + 2 * kHoldCycles, "output held in the first run");
+  require(bench, held.cycles >= flowing.cycles + 4 * kHoldCycles, "output held in the first run");
   bool moved = false;
   for (int16_t value : flowing.windows.back().log_weight) moved = moved || value != 0;
   require(bench, moved, "log weights moved");
@@ -575,6 +592,150 @@ void test_fair_swap(TestContext& context) {
   }
 }
 
+namespace {
+
+// =============================================================================
+// fair_corners, band estimate
+// =============================================================================
+
+// Scenario window 2 of the band corners is scaled by 1/16 from 512 beats
+// before it, so that no block of it holds a difference of its neighbours, and
+// carries one spike
+constexpr int kSpikeWindow = 2;
+constexpr int kBandWindows = 5;
+constexpr uint64_t kQuietLead = 512;
+constexpr uint64_t kSpikeBeat = 3000;  // into the window
+constexpr uint16_t kLevelOne = 0x8000;
+constexpr uint16_t kNarrowWidth = 64;
+
+void scale_for_spike(Scenario& scenario, int16_t height) {
+  const int lanes = scenario.bench().config().lanes;
+  OfdmSource& source = scenario.source();
+  scenario.ensure_samples((kBandWindows + 1) * kWindowBeats * lanes);
+  const size_t first = (kSpikeWindow * kWindowBeats - kQuietLead) * lanes;
+  const size_t end = (kSpikeWindow + 1) * kWindowBeats * lanes + 256;
+  for (size_t n = first; n < end; ++n) {
+    source.overwrite(n, static_cast<int16_t>(source.i()[n] / 16),
+                     static_cast<int16_t>(source.q()[n] / 16));
+  }
+  source.overwrite((kSpikeWindow * kWindowBeats + kSpikeBeat) * lanes, height, 0);
+}
+
+// Carrier 3 moved to a subcarrier 32 above a multiple of 64, which puts its
+// centre half way between two bin centres in both builds. Every level is 1.0,
+// so that a spike at the threshold moves few samples by an LSB or two.
+Setup narrow_setup(Bench& bench) {
+  Setup setup = spread_setup(bench);
+  const double bin = std::round((setup.carriers[3].offset_hz / 30e3 - 32.0) / 64.0) * 64.0 + 32.0;
+  setup.carriers[3].offset_hz = bin * 30e3;
+  setup.levels.assign(bench.config().iterations, kLevelOne);
+  return setup;
+}
+
+// The 40 MHz slot of carrier 3 narrowed below a bin before the table uses it
+std::vector<RegisterWrite> band_corner_writes(Scenario& scenario, const Setup& setup) {
+  std::vector<RegisterWrite> writes = scenario.prototype_writes();
+  writes.emplace_back(reg::slot_width(scenario.slot_of(40)), kNarrowWidth);
+  for (RegisterWrite& write : scenario.table_writes(setup)) writes.push_back(write);
+  return writes;
+}
+
+// The lowest spike height whose window, on the model alone, has D above zero.
+// The band of carrier 3 plays no part in D and F, so the replay keeps it wide.
+int16_t find_spike(TestContext& context, const Setup& setup, uint64_t* injected,
+                   uint64_t* band_total) {
+  Bench& bench = context.bench;
+  const double threshold =
+      std::pow(10.0, (setup.rms_dbfs + setup.threshold_db) / 20.0) * 32768.0;
+  const int16_t lowest = static_cast<int16_t>(std::floor(threshold));
+  for (int16_t height = lowest; height < lowest + 64; ++height) {
+    Scenario trial(context, setup);
+    scale_for_spike(trial, height);
+    Replay replay(trial);
+    std::vector<uint64_t> markers;
+    for (int w = 0; w <= kSpikeWindow + 1; ++w) markers.push_back(w * kWindowBeats);
+    replay.push_until((kSpikeWindow + 1) * kWindowBeats + 1, markers);
+    replay.flush();
+    const kcf::WindowRecord& record = replay.model().windows().at(kSpikeWindow + 1);
+    if (record.injected == 0) continue;
+    *injected = record.injected;
+    *band_total = record.band_total;
+    return height;
+  }
+  bench.fail("stimulus did not reach its case: no spike height gives injected energy");
+}
+
+// A window with D above zero and F zero, and a carrier whose band holds no
+// bin centre
+void band_corners(TestContext& context) {
+  Bench& bench = context.bench;
+  const kcf::Config& config = bench.config();
+  const Setup setup = narrow_setup(bench);
+  uint64_t trial_injected = 0;
+  uint64_t trial_total = 0;
+  const int16_t height = find_spike(context, setup, &trial_injected, &trial_total);
+  char text[160];
+  std::snprintf(text, sizeof text, "spike of %d LSB: model alone gives D %llu and F %llu", height,
+                static_cast<unsigned long long>(trial_injected),
+                static_cast<unsigned long long>(trial_total));
+  bench.note(text);
+
+  // The narrow band holds no bin centre: 128 units apart in the large
+  // build, 256 in the small one
+  const int32_t spacing = 65536 / (256 * config.lanes);
+  const int64_t symbol = std::llround(bench.sample_rate() / 30e3);
+  const int64_t bin = std::llround(setup.carriers[3].offset_hz / 30e3);
+  const int32_t centre = static_cast<int32_t>(bin * 65536 / symbol);
+  const int32_t low = centre - kNarrowWidth / 2;
+  bool empty = true;
+  for (int32_t unit = low; unit < low + kNarrowWidth; ++unit) empty = empty && unit % spacing != 0;
+  require(bench, empty, "narrow band between two bin centres");
+
+  bench.reset();
+  Scenario scenario(context, setup);
+  scale_for_spike(scenario, height);
+  scenario.apply(band_corner_writes(scenario, setup));
+  scenario.commit();
+  scenario.wait_pulse_ready();
+  for (int w = 0; w < kBandWindows; ++w) scenario.queue_window(kWindowBeats);
+
+  std::vector<LoopState> states;
+  for (int w = 0; w < kBandWindows; ++w) {
+    scenario.run_to(scenario.marker_beats()[w] + kSnapshotBeats);
+    states.push_back(window_snapshot(bench, w));
+    bench.note("band corners, window " + std::to_string(w) + ": " + describe(states.back()));
+  }
+  scenario.run_windows();
+  scenario.finish();
+
+  // Every update with a report flags the empty band, and the spike window
+  // is quiet
+  const kcf::WindowRecord& spike = bench.model().windows().at(kSpikeWindow + 1);
+  require(bench, spike.injected > 0 && spike.band_total == 0, "window with D above zero and F zero");
+  for (int w = 1; w < kBandWindows; ++w) {
+    uint32_t flags = reg::kFlagEmptyBand;
+    if (w == kSpikeWindow + 1) flags |= reg::kFlagQuiet;
+    expect_flags(bench, states[w], flags, w);
+  }
+
+  // The quiet window holds every estimate and weight, the others move them,
+  // and the carrier with the empty band is never measured
+  const LoopState& quiet = states[kSpikeWindow + 1];
+  const LoopState& before = states[kSpikeWindow];
+  if (quiet.evm != before.evm || quiet.log_weight != before.log_weight ||
+      quiet.weight != before.weight) {
+    bench.fail("window with F zero changed estimates or weights, " + describe(quiet));
+  }
+  require(bench, states[kSpikeWindow].log_weight != states[1].log_weight, "log weights moved");
+  for (int w = 0; w < kBandWindows; ++w) {
+    if (states[w].evm[3] != 0 || states[w].log_weight[3] != states[0].log_weight[3]) {
+      bench.fail("window " + std::to_string(w) + ": carrier with an empty band measured or moved");
+    }
+  }
+}
+
+}  // namespace
+
 // =============================================================================
 // fair_corners
 // =============================================================================
@@ -686,6 +847,9 @@ void test_fair_corners(TestContext& context) {
     }
     require(bench, now.evm[0] != last.evm[0] && now.evm[2] != last.evm[2],
             "estimates of the other carriers");
+    const kcf::WindowRecord& record = bench.model().windows().at(zero_report);
+    require(bench, record.band.at(silenced) > 0 && record.band_total > record.band.at(silenced),
+            "band energy of the carrier reporting zero power counted in F");
     require(bench, now.log_weight[0] != last.log_weight[0], "log weights of the others moved");
   }
 
@@ -704,6 +868,8 @@ void test_fair_corners(TestContext& context) {
       bench.fail("window " + std::to_string(w) + ": log weight of a sole carrier moved");
     }
   }
+
+  band_corners(context);
 }
 
 // =============================================================================

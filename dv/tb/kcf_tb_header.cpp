@@ -57,7 +57,9 @@ constexpr bool carriers_match() {
 
 constexpr bool slots_match() {
   for (int s = 0; s < static_cast<int>(KCF_SLOTS); ++s) {
-    if (KCF_SLOT_ENERGY(s) != reg::slot_energy(s)) return false;
+    if (KCF_SLOT_ENERGY(s) != reg::slot_energy(s) || KCF_SLOT_WIDTH(s) != reg::slot_width(s)) {
+      return false;
+    }
   }
   return true;
 }
@@ -84,7 +86,7 @@ constexpr bool iterations_match() {
 }
 
 static_assert(carriers_match(), "carrier table, active table or carrier statistics");
-static_assert(slots_match(), "SLOT_ENERGY");
+static_assert(slots_match(), "SLOT_ENERGY or SLOT_WIDTH");
 static_assert(iterations_match(), "levels or peak counts");
 
 // -----------------------------------------------------------------------------
@@ -106,6 +108,7 @@ static_assert(KCF_FLAGS_PROTO_REFUSED_MASK == reg::kFlagRefused, "FLAGS.PROTO_RE
 static_assert(KCF_FLAGS_SIDEBAND_INDEX_MASK == reg::kFlagSideband, "FLAGS.SIDEBAND_INDEX");
 static_assert(KCF_FLAGS_SHORT_WINDOW_MASK == reg::kFlagShort, "FLAGS.SHORT_WINDOW");
 static_assert(KCF_FLAGS_QUIET_WINDOW_MASK == reg::kFlagQuiet, "FLAGS.QUIET_WINDOW");
+static_assert(KCF_FLAGS_EMPTY_BAND_MASK == reg::kFlagEmptyBand, "FLAGS.EMPTY_BAND");
 
 static_assert(KCF_BUILD_LANES_SHIFT == 0, "BUILD lanes");
 static_assert(KCF_BUILD_ITERATIONS_SHIFT == reg::kBuildIterationsShift, "BUILD iterations");
@@ -122,6 +125,8 @@ static_assert(KCF_CAR_CONFIG_ENABLE_MASK == reg::kConfigEnable, "CAR_CONFIG enab
 static_assert(KCF_CAR_CONFIG_SLOT_SHIFT == reg::kSlotShift, "CAR_CONFIG slot");
 static_assert(KCF_PROTO_ADDR_SLOT_SHIFT == reg::kSlotShift, "PROTO_ADDR slot");
 static_assert(KCF_PROTO_ADDR_WORD_SHIFT == 0, "PROTO_ADDR word");
+static_assert(KCF_SLOT_WIDTH_SHIFT == 0 && KCF_SLOT_WIDTH_MASK == reg::kSlotWidthMask,
+              "SLOT_WIDTH field");
 
 // -----------------------------------------------------------------------------
 // Reset values
@@ -143,6 +148,7 @@ static_assert((KCF_CTRL_RESET | KCF_STATUS_RESET | KCF_FLAGS_RESET | KCF_DP_ENAB
                KCF_ACT_ENABLE_RESET | KCF_PROTO_ADDR_RESET | KCF_PULSE_CENTER_RESET |
                KCF_WINDOW_COUNT_RESET | KCF_CAR_OFFSET_RESET | KCF_CAR_CONFIG_RESET |
                KCF_ACT_OFFSET_RESET | KCF_ACT_CONFIG_RESET | KCF_SLOT_ENERGY_RESET |
+               KCF_SLOT_WIDTH_RESET |
                KCF_CAR_POWER_RESET | KCF_CAR_EVM_RESET | KCF_CAR_WEIGHT_RESET |
                KCF_CAR_LOGW_RESET | KCF_COUNT_RESET) == 0,
               "zero reset values");

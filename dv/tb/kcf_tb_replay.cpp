@@ -14,7 +14,7 @@ namespace {
 constexpr uint64_t kResetCycle = 10;
 constexpr uint64_t kBuildWait = 20000;
 constexpr uint64_t kReportDelay = 200;
-constexpr uint64_t kFlushExtra = 16;
+constexpr uint64_t kFlushExtra = 576;
 
 }  // namespace
 

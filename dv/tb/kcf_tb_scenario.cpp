@@ -15,7 +15,7 @@ namespace {
 
 constexpr uint64_t kPollInterval = 32;
 constexpr uint64_t kStatisticsMargin = 8;
-constexpr uint64_t kFlushExtra = 16;
+constexpr uint64_t kFlushExtra = 576;  // F of the last ended window is known within it
 constexpr double kDoubleErrorLimitDb = 70.0;
 
 }  // namespace
@@ -61,8 +61,15 @@ std::vector<RegisterWrite> Scenario::prototype_writes() const {
     }
     writes.emplace_back(reg::slot_energy(static_cast<int>(s)),
                         prototype.energy);
+    writes.emplace_back(reg::slot_width(static_cast<int>(s)), slot_width(prototype));
   }
   return writes;
+}
+
+// Occupied width of the prototype's carrier in units of Fs / 2^16
+uint32_t Scenario::slot_width(const Prototype& prototype) const {
+  const double subcarriers = 12.0 * prototype.resource_blocks;
+  return static_cast<uint32_t>(std::llround(subcarriers * 65536.0 / source_->symbol_length()));
 }
 
 std::vector<RegisterWrite> Scenario::table_writes(const Setup& setup) const {
@@ -73,6 +80,9 @@ std::vector<RegisterWrite> Scenario::table_writes(const Setup& setup) const {
                           ? static_cast<uint32_t>(setup.threshold)
                           : threshold_code(setup.threshold_db));
   writes.emplace_back(reg::kDpGuard, static_cast<uint32_t>(setup.guard));
+  for (size_t i = 0; i < setup.levels.size(); ++i) {
+    writes.emplace_back(reg::dp_level(static_cast<int>(i)), setup.levels[i]);
+  }
 
   const int64_t grid = (int64_t{1} << 32) / source_->symbol_length();
   for (int k = 0; k < bench_.config().carriers; ++k) {

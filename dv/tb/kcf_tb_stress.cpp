@@ -825,6 +825,10 @@ void test_stats_windows(TestContext& context) {
   gaps.gap = 0.15;
   bench.set_traffic(gaps);
   for (uint64_t length : lengths) scenario.queue_window(length);
+
+  // A last marker just before the flush, whose window's band sums complete
+  // only within the flush of N + 576 beats
+  scenario.queue_window(1);
   StatsChecker checker(bench);
   size_t next_marker = 0;
 
@@ -879,7 +883,17 @@ void test_stats_windows(TestContext& context) {
     }
   }
   require(bench, window_record(bench, 5).guard == 12, "guard change at the fifth marker");
-  require(bench, checker.checked() == static_cast<int>(markers.size()), "every window published");
+  require(bench, checker.checked() == static_cast<int>(scenario.marker_beats().size()),
+          "every window published");
+
+  // The window ended by the last marker is decided inside the flush
+  const uint64_t last = markers.size();
+  bool decided = false;
+  for (const kcf::UpdateRecord& update : bench.model().updates()) {
+    if (update.commit || update.measured_window != last) continue;
+    decided = update.decide_cycle <= bench.cycle();
+  }
+  require(bench, decided, "update of window " + std::to_string(last) + " within the flush");
 }
 
 // =============================================================================

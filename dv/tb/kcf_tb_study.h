@@ -89,8 +89,8 @@ struct EvmStudyPlan {
 
 void study_evm(TestContext& context, const std::vector<EvmStudyPlan>& plans);
 
-// The band estimate in place of the split, driving the controller of the
-// model (+study=band), and the loop gain it sees per carrier
+// The model's band sums checked against the recipes block by block
+// (+study=band), and the loop gain that the band estimate gives per carrier
 struct LoopGain {
   std::vector<double> xx;
   std::vector<double> xy;

@@ -407,6 +407,41 @@ void test_reset_mid(TestContext& context) {
   second.finish();
   require(bench, count_outcome(bench, 0, kcf::PeakOutcome::Started) > 0,
           "no peak started after reset");
+
+  // Reset after D of a window is known and while the output beats that
+  // complete its F still drain, so that its update is never decided
+  second.queue_window(kWindowBeats);
+  second.queue_window(kWindowBeats);
+  const uint64_t drain = second.marker_beats().back() + bench.latency() + kBandPushes / 2;
+  run_until_accepted(second, drain);
+  const int64_t ended = static_cast<int64_t>(second.marker_beats().back());
+  size_t index = 0;
+  for (const kcf::WindowRecord& record : bench.model().windows()) {
+    if (record.first_beat >= 0 && record.first_beat < ended) index = record.window;
+  }
+  bool decided = false;
+  for (const kcf::UpdateRecord& update : bench.model().updates()) {
+    decided = decided || (!update.commit && update.measured_window == index);
+  }
+  require(bench, index > 0 && !decided && bench.accepted() == drain,
+          "reset with the band sums of window " + std::to_string(index) + " draining");
+  bench.note("reset while window " + std::to_string(index) + " drains");
+  bench.assert_reset_now();
+  bench.run(hold(rng));
+  bench.release_reset_now();
+  bench.run(2);
+
+  // A new run after that reset, with its own table and updates
+  Scenario third(context, setup);
+  third.configure();
+  for (int w = 0; w < 3; ++w) third.queue_window(kWindowBeats);
+  third.run_windows();
+  third.finish();
+  bool updated = false;
+  for (const kcf::UpdateRecord& update : bench.model().updates()) {
+    updated = updated || (!update.commit && update.started);
+  }
+  require(bench, updated, "update after the reset in the drain");
 }
 
 // =============================================================================
@@ -683,6 +718,7 @@ void test_swap_in_flight(TestContext& context) {
   bench.set_traffic(traffic);
   scenario.queue_window(strobe);
   scenario.queue_window(kWindowBeats);
+  scenario.queue_window(kWindowBeats);
   run_until_accepted(scenario, swap_beat);
   scenario.program(swapped);
   scenario.commit();
@@ -699,6 +735,21 @@ void test_swap_in_flight(TestContext& context) {
   require(bench, windows.size() >= 3 && windows[1].bank_valid && windows[2].bank_valid &&
                      windows[1].bank != windows[2].bank,
           "swap between the two windows");
+
+  // Both windows around the swap are measured with the bands of their own
+  // tables, and CAR_EVM after each update is checked by the reads of the run
+  for (uint64_t w : {1u, 2u}) {
+    bool started = false;
+    for (const kcf::UpdateRecord& update : bench.model().updates()) {
+      if (update.commit || update.measured_window != w || !update.started) continue;
+      started = true;
+      for (int k = 0; k < static_cast<int>(swapped.carriers.size()); ++k) {
+        require(bench, update.measured[k], "carrier " + std::to_string(k) +
+                                               " measured in window " + std::to_string(w));
+      }
+    }
+    require(bench, started, "update of window " + std::to_string(w));
+  }
 }
 
 // =============================================================================
@@ -740,7 +791,10 @@ void check_reset_values(Bench& bench) {
     values.push_back({reg::car_weight(k), 0});
     values.push_back({reg::car_logw(k), 0});
   }
-  for (int s = 0; s < config.slots; ++s) values.push_back({reg::slot_energy(s), 0});
+  for (int s = 0; s < config.slots; ++s) {
+    values.push_back({reg::slot_energy(s), 0});
+    values.push_back({reg::slot_width(s), 0});
+  }
   for (int i = 0; i < config.iterations; ++i) {
     for (uint32_t addr : {reg::accepted_last(i), reg::merged_last(i), reg::dropped_last(i),
                           reg::accepted_total(i), reg::merged_total(i),
@@ -776,7 +830,7 @@ void test_regs(TestContext& context) {
 
   // Unmapped addresses, read as zero with an error and written with no effect
   std::vector<uint32_t> unmapped = {0x00C, 0x01C, 0x02C, 0x03C, 0x04C, 0x058,
-                                    0x05C, 0x068, 0x0FC, 0x10C, 0x20C, 0x304 + 4 * 15,
+                                    0x05C, 0x068, 0x0FC, 0x10C, 0x20C, 0x344 + 4 * 15,
                                     0x410 + 16 * 7, 0x50C, 0x51C, 0x588, 0x600,
                                     0x7F0, 0xFFC, 0x002, 0x101};
   unmapped.push_back(reg::car_offset(config.carriers));
@@ -784,7 +838,10 @@ void test_regs(TestContext& context) {
   unmapped.push_back(reg::car_logw(config.carriers));
   unmapped.push_back(reg::accepted_last(config.iterations));
   unmapped.push_back(reg::dropped_total(config.iterations));
-  if (config.slots < 16) unmapped.push_back(reg::slot_energy(config.slots));
+  if (config.slots < 16) {
+    unmapped.push_back(reg::slot_energy(config.slots));
+    unmapped.push_back(reg::slot_width(config.slots));
+  }
   for (uint32_t addr : unmapped) {
     bool error = false;
     const uint32_t data = bench.read(addr, &error);
@@ -823,6 +880,8 @@ void test_regs(TestContext& context) {
   for (int s = 0; s < config.slots; ++s) {
     bench.write(reg::slot_energy(s), any(rng));
     bench.read(reg::slot_energy(s));
+    bench.write(reg::slot_width(s), s == 0 ? 0xFFFFFFFF : any(rng));
+    bench.read(reg::slot_width(s));
   }
 
   // Cancellation levels, refused above 1.0, and their active copies read-only
@@ -886,6 +945,8 @@ void test_regs(TestContext& context) {
   bench.write(reg::kProtoAddr, static_cast<uint32_t>(slot) << reg::kSlotShift);
   expect_error(bench, bench.write(reg::kProtoData, 0x11112222), "write to a slot in use");
   expect_error(bench, bench.write(reg::slot_energy(slot), 77), "energy write to a slot in use");
+  expect_error(bench, bench.write(reg::slot_width(slot), 77), "width write to a slot in use");
+  bench.read(reg::slot_width(slot));
   bench.read(reg::kProtoData);
   bench.read(reg::kFlags);
   bench.write(reg::kFlags, 0);

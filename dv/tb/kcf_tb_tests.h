@@ -45,6 +45,7 @@ struct Setup {
   int threshold = -1;         // code, overrides threshold_db
   int guard = 16;
   bool enable = true;
+  std::vector<uint16_t> levels;  // DP_LEVEL per iteration, reset values if empty
 };
 
 using RegisterWrite = std::pair<uint32_t, uint32_t>;
@@ -63,6 +64,7 @@ class Scenario {
   std::vector<RegisterWrite> prototype_writes() const;
   std::vector<RegisterWrite> table_writes(const Setup& setup) const;
   int slot_of(int bandwidth_mhz) const;
+  uint32_t slot_width(const Prototype& prototype) const;
   void apply(const std::vector<RegisterWrite>& writes);
   void load_prototypes();
   void program(const Setup& setup);
@@ -155,6 +157,10 @@ class Replay {
 // =============================================================================
 
 constexpr uint64_t kWindowBeats = 8192;
+
+// K_B: F of a window is known C_B cycles after the push of output beat
+// 256 h + 255 + K_B, h being the last block of the window
+constexpr uint64_t kBandPushes = 304;
 
 // Commit request to new weights, C_N, in cycles
 inline uint64_t normalize_cycles(const kcf::Config& config) {
