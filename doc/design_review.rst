@@ -334,11 +334,10 @@ The replacement of the split of D by the share of the injected noise that
 lands in each carrier's band was reviewed in the same way before its RTL. The
 findings were settled on the reference model with the band estimate driving
 the controller, as described in the Kohima-CFR Verification Plan, section EVM
-estimate study. The block does not yet carry the band estimator, so the
-column "Covered by" names the model runs and model self-tests that settled a
-case, and marks as planned the tests that will cover it in the block. The cases are listed in the
-table below, the first eight as faults and the rest as cases worked without
-a fault.
+estimate study. The column "Covered by" names the tests of the block and the
+model runs and self-tests that cover a case. A second review of the plan for
+the RTL found case B16. The cases are listed in the table below, B1 to B8 and
+B16 as faults and the rest as cases worked without a fault.
 
 .. list-table::
    :header-rows: 1
@@ -378,7 +377,7 @@ a fault.
      - Low
      - F and F_k are copied with D and L when the update starts.
      - ``unit_fair`` with an update started just before the next window
-       start (planned)
+       start
    * - B4
      - A window with D above zero but no energy left in any bin after the
        FFT rounding gives no estimate and no flag, and a nonzero width below
@@ -386,7 +385,7 @@ a fault.
      - Low
      - F = 0 signals QUIET_WINDOW and holds the weights, and EMPTY_BAND is
        set for every enabled carrier whose band holds no bin centre.
-     - ``fair_corners`` and the unit test of the band unit (planned)
+     - ``fair_corners`` and the unit test of the band unit
    * - B5
      - Tests that enable carriers without writing SLOT_WIDTH see no carrier
        measured, so the weights freeze. A carrier with a band but no
@@ -395,20 +394,20 @@ a fault.
      - The testbench's common carrier setup writes SLOT_WIDTH of every slot.
        Being measured needs a band, and the placement still needs
        SLOT_ENERGY, as the specification states.
-     - Every test that enables carriers, and ``regs`` (planned)
+     - Every test that enables carriers, and ``regs``
    * - B6
      - F of the last window is known up to about N + 560 beats after the next
        window start, beyond the flush of N beats.
      - Low
      - The drain bound is specified and the flush grows to N + 576 beats.
-     - ``fair_estimate`` and ``stats_windows`` (planned)
+     - ``fair_estimate`` and ``stats_windows``
    * - B7
      - The rounding of the taper product and of the rotator sums was not
        stated bit for bit.
      - Low
      - The specification gives every rounding and saturation.
      - Model self-test band_fft, band_join and band_fold, and the unit test
-       of the band unit against the model (planned)
+       of the band unit against the model
    * - B8
      - The sums were sized for 2^60, which forced a shift by 3 before the
        logarithm and truncated small band energies.
@@ -416,7 +415,7 @@ a fault.
      - Each block's power sums to at most 2^35, so the sums are 52 bits and
        go to the logarithm unshifted.
      - Model self-test band_fft (Parseval bound), and the unit test of the
-       band unit with saturating d (planned)
+       band unit with saturating d
    * - B9
      - A swap with pulses in flight. The blocks that straddle the window
        start carry up to 255 beats of the other window, measured with the
@@ -426,20 +425,20 @@ a fault.
        overwritten before the drain ends. The straddle is at most 1 block in
        32, and the carrier moved at a swap stays within 0.21 dB.
      - ``fair_estimate`` moved set and fairness on the model with
-       ``+study=band``, and ``swap_in_flight`` (planned)
+       ``+study=band``, and ``swap_in_flight``
    * - B10
      - A window edge under backpressure.
      - None
      - The fold and FFT move only on pushed beats and later stages carry
        zeros between bins, so a stall delays F but never changes it, and
        the decision waits for F.
-     - ``fair_backpressure`` with a stall inside the drain (planned)
+     - ``fair_backpressure`` with a stall inside the drain
    * - B11
      - A carrier reporting zero power.
      - None
      - The carrier is not measured and keeps its estimate and weight, and
        its band energy still counts in F.
-     - ``fair_corners`` (planned)
+     - ``fair_corners``
    * - B12
      - Two carriers whose bands touch.
      - None
@@ -466,6 +465,17 @@ a fault.
      - A reset in the middle of a window or of a block.
      - None
      - Reset clears the block counter, the band edges, the window tags and
-       the sums, and the fold and FFT memories read as zero until rewritten.
+       the sums. The held values of the fold read as zero for the first
+       block, and no FFT output counts before the first block after reset.
        The window in progress is lost, as its D is.
-     - ``reset_mid`` with the drain in flight (planned)
+     - ``reset_mid`` with the drain in flight
+   * - B16
+     - The fold keeps the tapered difference of a position for the next
+       block unsaturated. With d = 65535 at a position where the rising
+       taper is near 1, the held value is 185530, above the 18 bits of the
+       FFT input, and 256 beats later d = -65535 brings the block value back
+       near 300. An 18-bit held value gives -54159 there.
+     - Low
+     - The held values keep 19 bits (256 x 38 bits per lane, two 128 x 64
+       register files), and only the block value saturates to 18 bits.
+     - The unit test of the band unit with saturating differences
