@@ -6,7 +6,9 @@
 """Usage:
   mutants.py draw  [--count N]   draw the table once (refuses if it exists)
   mutants.py draw  --add N [--kind data|control] [--block cfr|dpd]
-                                 append N rows on lines not yet drawn
+                   [--units kcf_a,kcf_b]
+                                 append N rows on lines not yet drawn, of the
+                                 named units only when --units is given
   mutants.py run   [--ids 1,2] [--timeout S]
                                  apply each row to a copy and run its test
   mutants.py copy  --ids 17 --out DIR
@@ -54,6 +56,10 @@ UNIT_TEST = {
     "kcf_window": "top_swap_in_flight",
     "kcf_synth": "top_smoke",
     "kcf_fair": "unit_fair",
+    "kcf_fair_band": "unit_band",
+    "kcf_band": "unit_band",
+    "kcf_band_fft": "unit_fft",
+    "kcf_band_rotate": "unit_fft",
     "kcf_regs": "top_regs",
     "kcf_stats": "top_random",
     "kcf_top": "top_random",
@@ -223,7 +229,7 @@ def draw(count, block):
             write_row(out, number, row, row[3])
 
 
-def draw_more(count, kind, block):
+def draw_more(count, kind, block, units=()):
     # A line already drawn is known by its file and text, because its number
     # can move while the RTL is edited
     table = read_table()
@@ -231,6 +237,7 @@ def draw_more(count, kind, block):
     rows = candidate_lines(block)
     keys = [str(index) for index, row in enumerate(rows)
             if row[3] == kind and
+            (not units or row[4] in units) and
             ("rtl/" + row[0], row[2].strip()) not in taken]
     picked = shuf(keys, count)
     first = max(int(row["id"]) for row in table) + 1
@@ -378,6 +385,8 @@ def main():
     parser.add_argument("--add", type=int, default=0)
     parser.add_argument("--kind", choices=["control", "data"], default="data")
     parser.add_argument("--block", choices=["cfr", "dpd"], default="cfr")
+    parser.add_argument("--units", default="",
+                        help="comma-separated units that a draw takes lines from")
     parser.add_argument("--timeout", type=float, default=3600.0,
                         help="wall-clock limit of one row, seconds")
     parser.add_argument("--ids", default="")
@@ -385,7 +394,8 @@ def main():
     parser.add_argument("--out", default="")
     args = parser.parse_args()
     if args.command == "draw" and args.add:
-        draw_more(args.add, args.kind, args.block)
+        draw_more(args.add, args.kind, args.block,
+                  tuple(u for u in args.units.split(",") if u))
     elif args.command == "draw":
         draw(args.count, args.block)
     elif args.command == "copy":
