@@ -566,6 +566,16 @@ struct Bench {
     run_to(beat + uniform(0, 560), false, new_rate());
     reset(static_cast<int>(uniform(1, 5)));
   }
+
+  // The last write before the reset is at position 0, and the first push
+  // after it reads position 0 again. A write left pending across the reset
+  // would meet that read.
+  void reset_after_block_start() {
+    run_to((beat / kBlock + 2) * kBlock, false, new_rate());
+    for (int i = 0; i < 3; i++) step(false, false);
+    reset(static_cast<int>(uniform(1, 4)));
+    step(true, true);
+  }
 };
 
 }  // namespace
@@ -602,6 +612,12 @@ int main(int argc, char** argv) {
   bench.reset_in_drain();
   bench.short_windows(30);
   bench.long_windows(3);
+  bench.drain();
+
+  // Push in the first cycle after a reset
+  bench.reset_after_block_start();
+  bench.short_windows(10);
+  bench.long_windows(1);
   bench.drain();
 
   std::printf("seed %llu: %lld cycles, %lld dones, %lld blocks, %lld without a block, "
