@@ -20,9 +20,9 @@ target runs. Every testbench is rebuilt with ``--coverage-line`` and
 every ``if``, ``case`` and conditional operator of the RTL, and every
 ``cover property`` statement. The cover statements of the test plan are kept
 out of the RTL. They are bound into the RTL modules from ``dv/kcf_cover.sv``,
-which also binds a small hook into each testbench top. Its final block writes
-the coverage database of the run through ``dv/kcf_cover_dump.cpp``, because
-the testbenches do not write it themselves.
+which also binds a small hook into the module under test of each testbench.
+Its final block writes the coverage database of the run through
+``dv/kcf_cover_dump.cpp``, because the testbenches do not write it themselves.
 
 The runs in the table below contribute to the figures. Each is built and
 run in both builds.
@@ -38,9 +38,9 @@ Unit tests                Every unit testbench directory that the test
 
 A unit testbench is built through its own makefile, with the coverage flags
 added to its Verilator command and its build directory moved under
-``build/cov-bin``. Its model must run its final blocks (``final()``) before
-the program ends, because that is where the hook writes the data. A
-testbench that leaves no data fails the target.
+``cov-bin``. Its model must run its final blocks (``final()``) before the
+program ends, because that is where the hook writes the data. A testbench
+that leaves no data fails the target.
 
 Only the data of a run that passed is used. A top-level test on the
 known-failures list still runs, but its data is left out, because the model
@@ -68,70 +68,86 @@ hit, or when any build or test fails.
 Running
 *******
 
-``make coverage`` builds the instrumented testbenches under
-``build/cov-bin``, writes the data of every run to ``build/cov-data`` and the
-merged data, the annotated sources and the summary to ``build/cov-report``.
-The steps can also be run alone with ``make coverage-top``, ``make
-coverage-unit`` and ``make coverage-report``, in that order.
+``make coverage`` builds the instrumented testbenches under ``build/cov-bin``,
+writes the data of every run to ``build/cov-data`` and the merged data, the
+annotated sources and the summary to ``build/cov-report``. The three folders
+move with ``BUILD_DIR`` (``make coverage BUILD_DIR=build-cov``), which is
+taken from the repository root when it is relative. The steps can also be run
+alone with ``make coverage-top``, ``make coverage-unit`` and ``make
+coverage-report``, in that order.
 
-A run from a clean tree takes about 10 minutes with two compile jobs, and
-about 8 minutes of that is the compilation of the ten instrumented models.
-The top-level tests of both builds take 40 s with two tests at a time, and
-the unit testbenches take 25 s. A second run reuses every model whose
-sources did not change.
+The top-level models are built first, with ``COVER_BUILD_JOBS`` compile jobs
+(2 unless set), and the unit testbenches follow one at a time, because each
+unit makefile compiles with two jobs of its own. At most two compilers
+therefore run at once. The top-level tests run ``COVER_JOBS`` at a time, half
+the cores unless set.
+
+A run from a clean tree took 626 s with two compile jobs. The two top-level
+models take about 105 s each to compile, and their tests of both builds take
+83 s with four tests at a time. The six unit testbenches take 330 s with their
+own compilation, and the merge, the annotation and the report take a few
+seconds. A second run reuses every model whose sources did not change.
 
 *******
 Results
 *******
 
 The figures per module are given in the table below. They were measured
-with ``make coverage``, run by ``.ci/run`` on a clean clone, on every
-top-level test that passes (30 in the large build and 28 in the small) and
-with the unit testbenches of detection, correction, the control cluster and
-the weight loop. The known failures (fairness in both builds, papr_mixed and
-papr_edges in the small build) did not contribute. The run took 842 s beside the
-other CI stages, with the compilation of its instrumented models.
+with ``make coverage`` from a clean build folder, on every top-level test
+that passes (31 in the large build and 29 in the small) and with the unit
+testbenches of detection, correction, the control cluster, the weight loop,
+the band transform and the band sums. The known failures (papr_mixed and
+papr_edges in the small build) did not contribute. The run took 626 s on a
+host shared with other builds, with the compilation of its instrumented
+models. The merged figures are 99.3% of lines and 98.8% of branches.
 
-================  =====================  ===================
-Module            Lines                  Branches
-================  =====================  ===================
-kcf_alloc         94/94 (100%)           39/40 (97.5%)
-kcf_axis_slice    8/8 (100%)             8/8 (100%)
-kcf_cancel        67/67 (100%)           16/16 (100%)
-kcf_cpg           6/6 (100%)             2/2 (100%)
-kcf_cpg_gen       70/70 (100%)           34/34 (100%)
-kcf_cpg_sum       5/5 (100%)             2/2 (100%)
-kcf_ctrl          5/5 (100%)             2/2 (100%)
-kcf_delay         17/17 (100%)           32/32 (100%)
-kcf_detect        74/74 (100%)           20/20 (100%)
-kcf_detect_guard  19/19 (100%)           6/6 (100%)
-kcf_excess        48/50 (96.0%)          37/38 (97.4%)
-kcf_excess_mul    4/4 (100%)             4/4 (100%)
-kcf_fair          41/41 (100%)           47/48 (97.9%)
-kcf_fair_acc      15/15 (100%)           10/10 (100%)
-kcf_fair_div      23/23 (100%)           12/12 (100%)
-kcf_fair_log      24/24 (100%)           10/10 (100%)
-kcf_fair_loop     90/90 (100%)           10/10 (100%)
-kcf_fair_loop_dp  151/158 (95.6%)        54/56 (96.4%)
-kcf_fair_math     107/107 (100%)         34/34 (100%)
-kcf_fair_operand  35/35 (100%)           10/10 (100%)
-kcf_fair_split    11/11 (100%)           18/18 (100%)
-kcf_fair_tap      18/18 (100%)           10/10 (100%)
-kcf_halfband      43/43 (100%)           15/15 (100%)
-kcf_iteration     3/3 (100%)             2/2 (100%)
-kcf_ram_1p        1/1 (100%)             4/4 (100%)
-kcf_ram_1r1w      2/2 (100%)             4/4 (100%)
-kcf_recip         13/13 (100%)           10/10 (100%)
-kcf_regs          171/171 (100%)         60/60 (100%)
-kcf_rsqrt         13/13 (100%)           12/12 (100%)
-kcf_rst_sync      1/1 (100%)             2/2 (100%)
-kcf_stats         83/83 (100%)           11/12 (91.7%)
-kcf_synth         60/60 (100%)           34/34 (100%)
-kcf_synth_dp      108/110 (98.2%)        23/24 (95.8%)
-kcf_top           6/6 (100%)             4/4 (100%)
-kcf_window        51/51 (100%)           14/14 (100%)
-All               1487/1498 (99.3%)      612/619 (98.9%)
-================  =====================  ===================
+==================  =====================  ===================
+Module              Lines                  Branches
+==================  =====================  ===================
+kcf_alloc           94/94 (100%)           39/40 (97.5%)
+kcf_axis_slice      8/8 (100%)             8/8 (100%)
+kcf_band_fft        16/16 (100%)           18/18 (100%)
+kcf_band_fft_delay  7/7 (100%)             6/6 (100%)
+kcf_band_fft_stage  18/18 (100%)           6/6 (100%)
+kcf_band_fold       23/23 (100%)           16/18 (88.9%)
+kcf_band_join       11/11 (100%)           4/4 (100%)
+kcf_band_rotate     4/4 (100%)             8/8 (100%)
+kcf_band_sum        20/20 (100%)           10/10 (100%)
+kcf_cancel          67/67 (100%)           16/16 (100%)
+kcf_cpg             6/6 (100%)             2/2 (100%)
+kcf_cpg_gen         70/70 (100%)           34/34 (100%)
+kcf_cpg_sum         5/5 (100%)             2/2 (100%)
+kcf_ctrl            5/5 (100%)             2/2 (100%)
+kcf_delay           17/17 (100%)           32/32 (100%)
+kcf_detect          74/74 (100%)           20/20 (100%)
+kcf_detect_guard    19/19 (100%)           6/6 (100%)
+kcf_excess          48/50 (96.0%)          37/38 (97.4%)
+kcf_excess_mul      4/4 (100%)             4/4 (100%)
+kcf_fair            41/41 (100%)           49/50 (98.0%)
+kcf_fair_acc        15/15 (100%)           10/10 (100%)
+kcf_fair_band       77/77 (100%)           48/48 (100%)
+kcf_fair_div        23/23 (100%)           12/12 (100%)
+kcf_fair_log        24/24 (100%)           10/10 (100%)
+kcf_fair_loop       89/89 (100%)           10/10 (100%)
+kcf_fair_loop_dp    151/158 (95.6%)        54/56 (96.4%)
+kcf_fair_math       107/107 (100%)         34/34 (100%)
+kcf_fair_operand    33/33 (100%)           10/10 (100%)
+kcf_fair_tap        25/25 (100%)           12/12 (100%)
+kcf_halfband        43/43 (100%)           15/15 (100%)
+kcf_iteration       3/3 (100%)             2/2 (100%)
+kcf_ram_1p          1/1 (100%)             4/4 (100%)
+kcf_ram_1r1w        2/2 (100%)             4/4 (100%)
+kcf_recip           13/13 (100%)           10/10 (100%)
+kcf_regs            189/189 (100%)         66/66 (100%)
+kcf_rsqrt           13/13 (100%)           12/12 (100%)
+kcf_rst_sync        1/1 (100%)             2/2 (100%)
+kcf_stats           83/83 (100%)           11/12 (91.7%)
+kcf_synth           60/60 (100%)           34/34 (100%)
+kcf_synth_dp        108/110 (98.2%)        23/24 (95.8%)
+kcf_top             6/6 (100%)             4/4 (100%)
+kcf_window          51/51 (100%)           14/14 (100%)
+All                 1674/1685 (99.3%)      720/729 (98.8%)
+==================  =====================  ===================
 
 **********
 Exclusions
@@ -139,8 +155,9 @@ Exclusions
 
 A point is excluded only when no stimulus can reach it. The exclusions are
 kept in ``dv/coverage_waivers.txt``, one per line with the source line it
-applies to, and they are listed in the table below. Together they remove 34
-points.
+applies to. The 13 waivers are listed in the table below, grouped where they
+share a reason, and together they remove 34 points. The band estimate path
+needs none.
 
 ==============================================  ==============================================
 Point                                           Reason
@@ -221,6 +238,13 @@ kcf_alloc, saturating arm of ``advance``          Taken by every test. The dista
 kcf_stats, saturation of a total                  A total register reaching 2^32 - 1. This takes
                                                   about 2^32 events and is out of reach of
                                                   simulation.
+kcf_band_fold, saturating arms of                 Taken by unit_band, which drives differences
+``saturate_sum``                                  over the whole 17-bit range and checks more
+                                                  than 100,000 limited values per seed against
+                                                  the model. The arms end in a return, so they
+                                                  read zero. A copy of the function with a
+                                                  single return counted both arms about 10^5
+                                                  times on one seed.
 ================================================  ==============================================
 
 ************
@@ -235,43 +259,54 @@ the count is that of the least frequent one.
 ==================================================  =============================  ======  =========================
 Cover point                                         Statements                     Hits    Reached by
 ==================================================  =============================  ======  =========================
-Qualified peak in each detection position           ``c_peak_position_0`` to       38241   unit_detect and every
+Qualified peak in each detection position           ``c_peak_position_0`` to       45789   unit_detect and every
                                                     ``c_peak_position_3``                  top-level test
-Peak qualified only by the parabolic height         ``c_peak_parabola_only``       22018   unit_detect, random and
+Peak qualified only by the parabolic height         ``c_peak_parabola_only``       28574   unit_detect, random and
                                                                                            others
-Two peaks closer than the guard across a lane edge  ``c_guard_pair_lane_edge``     37339   unit_detect, straddle and
+Two peaks closer than the guard across a lane edge  ``c_guard_pair_lane_edge``     44601   unit_detect, straddle and
                                                                                            others (large build)
-Two peaks closer than the guard across a beat edge  ``c_guard_pair_beat_edge``     105624  unit_detect, straddle and
+Two peaks closer than the guard across a beat edge  ``c_guard_pair_beat_edge``     120356  unit_detect, straddle and
                                                                                            others
-Merged peak                                         ``c_merged_peak``              50896   random, burst and others
-Secondary peak started                              ``c_secondary_start``          5022    papr_full, papr_mixed and
+Merged peak                                         ``c_merged_peak``              63727   random, burst and others
+Secondary peak started                              ``c_secondary_start``          6337    papr_full, papr_mixed and
                                                                                            others
-Secondary peak merged in a later iteration          ``c_secondary_merged``         6296    papr_full, papr_mixed and
+Secondary peak merged in a later iteration          ``c_secondary_merged``         7035    papr_full, papr_mixed and
                                                                                            others
-Dropped peak with every generator busy              ``c_dropped_peak``             11027   burst, burst_all and
+Dropped peak with every generator busy              ``c_dropped_peak``             12667   burst, burst_all and
                                                                                            others
-Generator reused on the first free beat             ``c_reuse_first_free``         1148    burst, reuse_stall and
+Generator reused on the first free beat             ``c_reuse_first_free``         1444    burst, reuse_stall and
                                                                                            others
-Start in each lane and phase                        ``c_start_lane_0_phase_0`` to  13932   random and others
+Start in each lane and phase                        ``c_start_lane_0_phase_0`` to  18547   random and others
                                                     ``c_start_lane_1_phase_1``
-Saturation in cancellation                          ``c_saturation``               1952    full_scale
-Saturation counted in the injected energy           ``c_saturation_injected``      573     full_scale, burst and
+Saturation in cancellation                          ``c_saturation``               1954    full_scale, burst and
+                                                                                           others
+Saturation counted in the injected energy           ``c_saturation_injected``      575     full_scale, burst and
                                                                                            others
 Marker inside a measured window                     ``c_marker_measured_window``   10      unit_synth
-Window after a swap split by the new bank record    ``c_swap_window_end``          136     fair_estimate, fairness
+Window after a swap split by the new bank record    ``c_swap_window_end``          158     fair_estimate, fairness
                                                                                            and others
-Window start with a complete pulse                  ``c_start_with_pulse``         351     smoke, swap_in_flight and
+Window start with a complete pulse                  ``c_start_with_pulse``         424     smoke, swap_in_flight and
                                                                                            others
-Window start with a build in progress               ``c_start_while_building``     10      latency_all
+Window start with a build in progress               ``c_start_while_building``     15      latency_all,
+                                                                                           swap_near_pass and
+                                                                                           unit_synth
 Window start in the cycle its pulse is ready        ``c_start_at_ready``           2       swap_near_pass
-Pass waiting for the bank of the previous window    ``c_pass_waited_bank``         14      swap_near_pass, kcf_ctrl
-Commit with no enabled carrier                      ``c_commit_empty_table``       10      regs, empty_commit
-Marker inside the minimum window                    ``c_short_window_marker``      12      regs
+Pass waiting for the bank of the previous window    ``c_pass_waited_bank``         14      swap_near_pass and
+                                                                                           unit_synth
+Commit with no enabled carrier                      ``c_commit_empty_table``       10      regs, empty_commit and
+                                                                                           others
+Marker inside the minimum window                    ``c_short_window_marker``      12      regs, unit_synth
 Shadow write while a commit is pending              ``c_shadow_write_pending``     4       regs
-Prototype write to a slot in use                    ``c_proto_write_in_use``       14      regs
-Backpressure for more than one pulse length         ``c_long_backpressure``        48671   swap_in_flight, latency,
-                                                                                           latency_all, reuse_stall
-Reset with pulses running and a build in progress   ``c_reset_in_operation``       1       reset_mid
+Prototype write to a slot in use                    ``c_proto_write_in_use``       14      regs, proto_release
+Backpressure for more than one pulse length         ``c_long_backpressure``        59905   swap_in_flight, latency
+                                                                                           and others
+Reset with pulses running and a build in progress   ``c_reset_in_operation``       1       reset_mid (small build)
+Window with no power in any bin                     ``c_band_total_zero``          146     fair_corners, unit_band
+                                                                                           and others
+Enabled carrier with an empty band                  ``c_band_empty``               140     fair_corners, unit_band
+Stall while band sums drain                         ``c_band_drain_stall``         35099   fair_backpressure and
+                                                                                           others
+Reset while band sums drain                         ``c_band_reset_pending``       2       reset_mid
 ==================================================  =============================  ======  =========================
 
 Every cover point was hit.
@@ -295,6 +330,16 @@ The cover statements are defined as follows where the name alone leaves room.
 * The reset point samples the state at the falling edge of ``rst_n``. The
   edge at time zero is skipped, because the state there is the random
   initial one.
+* A window has no power in any bin when its sums are published with a total
+  of zero. The empty band point counts published sums that flag the band of
+  an enabled carrier as empty.
+* The band sums of a window are pending from the start that ends it until
+  its done pulse. The drain stall point needs 255 cycles in a row without an
+  output push while sums are pending, and it counts every cycle after that.
+* The band reset point samples the pending state at the falling edge of
+  ``rst_n`` and skips time zero, as the reset point does. The band unit
+  testbench does not advance simulation time, so its resets in a drain are
+  not counted.
 
 ************
 Not measured
@@ -311,6 +356,10 @@ often it runs. This was confirmed on a small module and on kcf_alloc alone,
 where the distances stayed at 255 for 40 enabled beats after reset while the
 saturating arm of ``advance`` read zero. It affects ``saturate`` in
 kcf_excess and kcf_halfband, ``sat16`` in kcf_synth_dp, ``term`` in kcf_fair,
-``accumulate`` in kcf_fair_loop_dp and ``advance`` in kcf_alloc. Functions
-with one assignment per arm and a single return at the end are counted
-normally.
+``accumulate`` in kcf_fair_loop_dp, ``advance`` in kcf_alloc and
+``saturate_sum`` in kcf_band_fold. Functions with one assignment per arm and a
+single return at the end are counted normally.
+
+Functions declared in a package carry no points at all, because Verilator
+does not instrument them. This leaves ``saturate`` and ``digit_reverse`` of
+the band transform package unmeasured.

@@ -34,13 +34,17 @@ the output against the model beat by beat. Stimulus is built from OFDM carriers
 with random 256QAM symbols at 30 kHz subcarrier spacing, and the carrier
 prototypes are designed with SciPy (``dv/tests/cases``).
 
-Four units have testbenches of their own because their arithmetic or their
+Six units have testbenches of their own because their arithmetic or their
 timing is the hardest to reach from the top. The detection testbench checks
 the peak rule against an independent implementation, and the correction
 testbench checks the correction against double precision over the whole input
 range. The control-cluster testbench checks builds, commits and weight updates
 cycle by cycle, and the weight-loop testbench checks the estimator and the
-controller against a model of the documented recipe.
+controller against a model of the documented recipe. The FFT testbench checks
+every bin of every block against the model's FFT, and the band testbench
+checks the window sums and the cycle of their done pulse against the model's
+band recipes, with saturating differences, empty and touching bands and resets
+while the sums drain.
 
 *********
 Test list
@@ -48,7 +52,7 @@ Test list
 
 The tests are listed in the table below. Each runs in both builds on a fixed
 seed. A top-level test can be run alone with ``make test_large TESTS=name`` or
-``make test_small TESTS=name``. The four unit tests are not top-level tests.
+``make test_small TESTS=name``. The six unit tests are not top-level tests.
 They run with ``make unit``, or with ``make test_large test_small`` in their
 own folder under ``dv/unit`` (``dv/unit/detect`` for unit_detect).
 
@@ -59,6 +63,8 @@ unit_detect        Peak rule, interpolator, guard, positions across lanes and be
 unit_excess        Correction against the exact formula over the input range
 unit_synth         Control cluster: commits, updates, pulse taps, reset mid-pass
 unit_fair          Weight loop: estimates, controller, reports, flags, timing
+unit_fft           Band FFT and rotator: every bin, gaps between pushes, reset
+unit_band          Band sums: fold, join, bin map, window sums, done cycle, reset
 smoke              One carrier, one commit, bit-exact output
 random             Several carriers, backpressure, gaps, statistics per window
 full_scale         Full-scale input on both components, saturation
@@ -217,6 +223,10 @@ Shadow write while a commit is pending               regs
 Prototype write to a slot in use                     regs
 Backpressure for more than one pulse length          swap_in_flight
 Reset with pulses running and a build in progress    reset_mid
+Window with no power in any bin                      fair_corners
+Enabled carrier with an empty band                   fair_corners
+Stall while band sums drain                          fair_backpressure
+Reset while band sums drain                          reset_mid
 ===================================================  =============================
 
 *******************************
@@ -750,10 +760,10 @@ The outcome of the table is given below.
 ======================  =====  =======================================
 Rows                    Count  Ids
 ======================  =====  =======================================
-Drawn                   38     1 to 38
-Did not build           5      21, 24, 26, 27, 31
+Drawn                   43     1 to 38, 55 to 59
+Did not build           6      21, 24, 26, 27, 31, 58
 Line gone               3      15, 19, 32
-Killed                  28     All others
+Killed                  32     All others
 Proved equivalent       1      17
 Waived                  1      13
 Survived                0
@@ -775,6 +785,24 @@ The weight loop was later split into kcf_fair_loop and kcf_fair_loop_dp. The
 lines of rows 35 and 37 moved unchanged into kcf_fair_loop_dp, so their rows
 now name that file and the new line numbers. Both rows were run again and
 unit_fair still kills them.
+
+The band estimate path added kcf_fair_band and the kcf_band units and moved
+the lines of rows 7, 35, 36 and 37, whose rows now give the new line numbers.
+Rows 55 to 58 were drawn from the band units alone, two from control and two
+from datapath lines. Row 58 did not build, because the band unit test treats
+the width warning of its shortened cast as fatal, and row 59 was drawn in its
+place after the table was committed, and unit_fft kills it. Rows 1, 7, 35,
+36 and 37, which name unit_fair or top_regs or lie in a changed file, were run
+again against the new tests and are still killed.
+
+Row 56 sets the reset value of the held-value write enable in kcf_band_fold
+to 1, so a write still pending at a reset is carried out. The outputs cannot
+show it, because block 0 after a reset reads zero in place of the held values
+and rewrites every position before it is read again. The band unit test
+therefore gained a directed case in which the last write before a reset is at
+position 0 and the first push after the reset reads position 0. In both
+builds the faulty write then meets that read and fails the assertion
+a_write_behind_read of kcf_band_fold, while the outputs still match the model.
 
 Reassigned tests
 ================
@@ -834,7 +862,8 @@ Run
 the machine has cores, and prints the outcome of each row and then
 ``N passed, M failed`` for killed and surviving rows. It exits non-zero when an active row survives or does not build. The
 equivalent, waived and no-build rows are listed but not run. The last full run
-killed 28 of 28 active rows.
+killed 28 of 28 active rows, before the band path was added. Since then only
+rows 1, 7, 35 to 37 and 55 to 58 have been run, one copy at a time.
 
 *********************
 Gate-level simulation

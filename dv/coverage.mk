@@ -26,11 +26,15 @@ else
 # Settings
 # -----------------------------------------------------------------------------
 
-COVER_BUILD  := $(COVER_ROOT)/build/cov-bin
-COVER_DATA   := $(COVER_ROOT)/build/cov-data
-COVER_REPORT := $(COVER_ROOT)/build/cov-report
-COVER_UNITS  ?= $(or $(UNIT_DIRS),dv/unit/detect dv/unit/excess dv/unit/synth)
-COVER_JOBS   ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 2 )))
+# Output goes under BUILD_DIR, taken from the repository root when relative
+COVER_OUT        := $(if $(filter /%,$(BUILD_DIR)),$(BUILD_DIR),$(COVER_ROOT)/$(or $(BUILD_DIR),build))
+COVER_BUILD      := $(COVER_OUT)/cov-bin
+COVER_DATA       := $(COVER_OUT)/cov-data
+COVER_REPORT     := $(COVER_OUT)/cov-report
+COVER_UNITS      ?= $(or $(UNIT_DIRS),dv/unit/detect dv/unit/excess dv/unit/synth dv/unit/fair \
+                      dv/unit/fft dv/unit/band)
+COVER_JOBS       ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 2 )))
+COVER_BUILD_JOBS ?= 2
 
 SHELL := /bin/bash
 
@@ -53,7 +57,8 @@ coverage-top:
 	@rm -rf $(COVER_DATA)/top
 	@mkdir -p $(COVER_DATA)/top
 	@$(MAKE) --no-print-directory -f $(COVER_ROOT)/dv/tests.mk -f $(COVER_MK) \
-	  COVER_STAGE=top TB_BUILD_DIR=$(COVER_BUILD) tb_large tb_small
+	  COVER_STAGE=top TB_BUILD_DIR=$(COVER_BUILD) TB_BUILD_JOBS=$(COVER_BUILD_JOBS) \
+	  tb_large tb_small
 	@set -eo pipefail; \
 	for build in large small; do \
 	  KCF_COVER_DIR=$(COVER_DATA)/top JOBS=$(COVER_JOBS) TESTS= \
@@ -66,27 +71,22 @@ coverage-top:
 # -----------------------------------------------------------------------------
 
 # Each unit makefile builds under ROOT or BUILD and reads the sources from
-# RTL, so those are pointed at the coverage build and the real tree. The
-# units build and run side by side, each writing into its own data folder.
-# A unit must leave at least one data file, or its top carries no dump hook.
+# RTL and MODEL, so those are pointed at the coverage build and the real
+# tree. The units build one after the other, because each unit makefile
+# already compiles with two jobs. A unit must leave at least one data file,
+# or its top carries no dump hook.
 coverage-unit:
 	@rm -rf $(COVER_DATA)/unit
 	@mkdir -p $(COVER_DATA)/unit
-	@pids=""; \
+	@failed=0; \
 	for unit in $(COVER_UNITS); do \
 	  name=$$(basename $$unit); \
 	  mkdir -p $(COVER_BUILD)/$$name/build $(COVER_DATA)/unit/$$name; \
-	  KCF_COVER_DIR=$(COVER_DATA)/unit/$$name $(MAKE) --no-print-directory \
-	    -C $(COVER_ROOT)/$$unit -f Makefile -f $(COVER_MK) COVER_STAGE=unit \
-	    ROOT=$(COVER_BUILD)/$$name RTL=$(COVER_ROOT)/rtl BUILD=$(COVER_BUILD)/$$name \
-	    TESTS= ARGS= test_large test_small > $(COVER_BUILD)/$$name.log 2>&1 & \
-	  pids="$$pids $$!"; \
-	done; \
-	failed=0; \
-	set -- $$pids; \
-	for unit in $(COVER_UNITS); do \
-	  name=$$(basename $$unit); \
-	  if wait $$1; then \
+	  if KCF_COVER_DIR=$(COVER_DATA)/unit/$$name $(MAKE) --no-print-directory \
+	      -C $(COVER_ROOT)/$$unit -f Makefile -f $(COVER_MK) COVER_STAGE=unit \
+	      ROOT=$(COVER_BUILD)/$$name RTL=$(COVER_ROOT)/rtl MODEL=$(COVER_ROOT)/dv/model \
+	      BUILD=$(COVER_BUILD)/$$name TESTS= ARGS= test_large test_small \
+	      > $(COVER_BUILD)/$$name.log 2>&1; then \
 	    echo "PASS $$unit"; \
 	  else \
 	    tail -n 30 $(COVER_BUILD)/$$name.log; \
@@ -97,7 +97,6 @@ coverage-unit:
 	    echo "$$unit wrote no coverage data"; \
 	    failed=1; \
 	  fi; \
-	  shift; \
 	done; \
 	[[ $$failed -eq 0 ]]
 
@@ -120,22 +119,20 @@ coverage-report:
 	  --waivers $(COVER_ROOT)/dv/coverage_waivers.txt \
 	  --runs $(cover_runs) -- $(COVER_REPORT)/merged.dat | tee $(COVER_REPORT)/summary.txt
 
-# The top-level and unit runs go side by side, each in its own make and log,
-# and the merge follows once both have passed
+# The top-level and unit runs go one after the other, so that their builds
+# never compile at the same time, and the merge follows once both have passed
 coverage:
 	@start=$$(date +%s); \
 	mkdir -p $(COVER_BUILD); \
-	$(MAKE) --no-print-directory -f $(COVER_MK) coverage-top > $(COVER_BUILD)/top.log 2>&1 & \
-	top=$$!; \
-	$(MAKE) --no-print-directory -f $(COVER_MK) COVER_UNITS="$(COVER_UNITS)" coverage-unit \
-	  > $(COVER_BUILD)/unit.log 2>&1 & \
-	unit=$$!; \
 	top_status=0; unit_status=0; \
-	wait $$top || top_status=$$?; \
-	wait $$unit || unit_status=$$?; \
+	$(MAKE) --no-print-directory -f $(COVER_MK) BUILD_DIR=$(COVER_OUT) coverage-top \
+	  > $(COVER_BUILD)/top.log 2>&1 || top_status=$$?; \
+	$(MAKE) --no-print-directory -f $(COVER_MK) BUILD_DIR=$(COVER_OUT) \
+	  COVER_UNITS="$(COVER_UNITS)" coverage-unit > $(COVER_BUILD)/unit.log 2>&1 || \
+	  unit_status=$$?; \
 	cat $(COVER_BUILD)/top.log $(COVER_BUILD)/unit.log; \
 	[[ $$top_status -eq 0 && $$unit_status -eq 0 ]] && \
-	$(MAKE) --no-print-directory -f $(COVER_MK) coverage-report && \
+	$(MAKE) --no-print-directory -f $(COVER_MK) BUILD_DIR=$(COVER_OUT) coverage-report && \
 	echo "coverage took $$(( $$(date +%s) - start )) s"
 
 coverage-clean:

@@ -500,6 +500,8 @@ bind kcf_excess kcf_cover_dump u_cover_dump ();
 bind kcf_ctrl kcf_cover_dump u_cover_dump ();
 bind kcf_fair_math kcf_cover_dump u_cover_dump ();
 bind kcf_fair kcf_cover_dump u_cover_dump ();
+bind kcf_fair_band kcf_cover_dump u_cover_dump ();
+bind kcf_band_fft kcf_cover_dump u_cover_dump ();
 
 bind kcf_detect kcf_cover_detect #(
     .CFG        (CFG),

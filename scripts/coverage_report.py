@@ -41,9 +41,22 @@ PLAN_POINTS = {
     "Prototype write to a slot in use": ["c_proto_write_in_use"],
     "Backpressure for more than one pulse length": ["c_long_backpressure"],
     "Reset with pulses running and a build in progress": ["c_reset_in_operation"],
+    "Window with no power in any bin": ["c_band_total_zero"],
+    "Enabled carrier with an empty band": ["c_band_empty"],
+    "Stall while band sums drain": ["c_band_drain_stall"],
+    "Reset while band sums drain": ["c_band_reset_pending"],
 }
 
-UNIT_TESTS = {"kcf_detect": "unit_detect", "kcf_excess": "unit_excess"}
+# Unit testbench tops and the unit tests of the test plan that run them
+UNIT_TESTS = {
+    "kcf_detect": "unit_detect",
+    "kcf_excess": "unit_excess",
+    "kcf_ctrl": "unit_synth",
+    "kcf_fair_math": "unit_synth",
+    "kcf_fair": "unit_fair",
+    "kcf_band_fft_tb": "unit_fft",
+    "kcf_fair_band": "unit_band",
+}
 
 # -----------------------------------------------------------------------------
 # Input
