@@ -7,4 +7,4 @@ PNR_UNIT  = kcf_fair
 PNR_SCOPE = submodule
 
 # The widths that kcf_fair gives its loop
-export VERILOG_TOP_PARAMS = D_W 58 LEN_W 24 SPLIT_W 44
+export VERILOG_TOP_PARAMS = D_W 58 LEN_W 24
