@@ -24,7 +24,7 @@ module kcf_dpd_act #(
   import kcf_dpd_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // Constants and types
+  // Constants
   // ---------------------------------------------------------------------------
 
   localparam int unsigned LANES = CFG.lanes;
@@ -40,20 +40,7 @@ module kcf_dpd_act #(
   localparam int unsigned HISTORY = (MAX_DELAY + LANES - 1) / LANES;
   localparam int unsigned WINDOW = LANES * (HISTORY + 1);
 
-  localparam int unsigned MUL_W = SAMPLE_W + COEF_W;
   localparam int unsigned ROUND_W = ACC_W - OUT_SHIFT;
-
-  typedef struct packed {
-    logic signed [MUL_W-1:0] ii;
-    logic signed [MUL_W-1:0] qq;
-    logic signed [MUL_W-1:0] iq;
-    logic signed [MUL_W-1:0] qi;
-  } product_t;
-
-  typedef struct packed {
-    logic signed [PROD_W-1:0] q;
-    logic signed [PROD_W-1:0] i;
-  } term_t;
 
   function automatic int unsigned level_count(int unsigned level);
     int unsigned count = BRANCHES;
@@ -108,59 +95,24 @@ module kcf_dpd_act #(
   end
 
   // ---------------------------------------------------------------------------
-  // Sample select
+  // Branch products, stages SELECT_STAGE to SELECT_STAGE + 2
   // ---------------------------------------------------------------------------
 
-  // A disabled branch takes a zero sample, so its product and sum are zero.
-  kcf_dpd_iq_t   [BRANCHES-1:0][LANES-1:0] sample_q;
-  kcf_dpd_coef_t [BRANCHES-1:0][LANES-1:0] gain_q;
+  logic [BRANCHES-1:0][LANES-1:0][1:0][PROD_W-1:0] term;
 
-  for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_select
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sample_q[branch][lane] <= '0;
-          gain_q[branch][lane]   <= '0;
-        end else if (step) begin
-          sample_q[branch][lane] <= lut_in.settings[branch].enable ?
-              taps[lane][lut_in.settings[branch].data_delay] : '0;
-          gain_q[branch][lane] <= lut_in.gain[branch][lane];
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Complex products
-  // ---------------------------------------------------------------------------
-
-  product_t [BRANCHES-1:0][LANES-1:0] product_q;
-  term_t    [BRANCHES-1:0][LANES-1:0] term_q;
-
-  for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_product
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      kcf_dpd_iq_t   x;
-      kcf_dpd_coef_t f;
-
-      assign x = sample_q[branch][lane];
-      assign f = gain_q[branch][lane];
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          product_q[branch][lane] <= '0;
-          term_q[branch][lane]    <= '0;
-        end else if (step) begin
-          product_q[branch][lane].ii <= MUL_W'(x.i) * MUL_W'(f.i);
-          product_q[branch][lane].qq <= MUL_W'(x.q) * MUL_W'(f.q);
-          product_q[branch][lane].iq <= MUL_W'(x.i) * MUL_W'(f.q);
-          product_q[branch][lane].qi <= MUL_W'(x.q) * MUL_W'(f.i);
-          term_q[branch][lane].i <= PROD_W'(product_q[branch][lane].ii) -
-              PROD_W'(product_q[branch][lane].qq);
-          term_q[branch][lane].q <= PROD_W'(product_q[branch][lane].iq) +
-              PROD_W'(product_q[branch][lane].qi);
-        end
-      end
-    end
+  for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
+    kcf_dpd_act_branch #(
+        .CFG(CFG)
+    ) u_branch (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .step      (step),
+        .taps      (taps),
+        .enable    (lut_in.settings[branch].enable),
+        .data_delay(lut_in.settings[branch].data_delay),
+        .gain      (lut_in.gain[branch]),
+        .term      (term[branch])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -181,7 +133,7 @@ module kcf_dpd_act #(
 
         if (level == 0) begin : g_leaf
           for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
-            assign node[branch] = comp ? term_q[branch][lane].q : term_q[branch][lane].i;
+            assign node[branch] = term[branch][lane][comp];
           end
         end else begin : g_add
           localparam int unsigned BELOW = level_count(level - 1);

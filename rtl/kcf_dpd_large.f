@@ -6,7 +6,9 @@ rtl/kcf_rst_sync.sv
 rtl/kcf_axis_slice.sv
 rtl/kcf_dpd_isqrt.sv
 rtl/kcf_dpd_env.sv
+rtl/kcf_dpd_lut_branch.sv
 rtl/kcf_dpd_lut.sv
+rtl/kcf_dpd_act_branch.sv
 rtl/kcf_dpd_act.sv
 rtl/kcf_dpd_frac.sv
 rtl/kcf_dpd_obs_gain.sv

@@ -32,10 +32,6 @@ module kcf_dpd_lut #(
 
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned BRANCHES = CFG.branches;
-  localparam int unsigned LAST = ENTRIES - 1;
-  localparam int unsigned EVEN = (ENTRIES + 1) / 2;
-  localparam int unsigned ODD = ENTRIES / 2;
-  localparam int unsigned PRODUCT_W = DIFF_W + FRAC_W + 1;
   localparam int unsigned PEND_W = $clog2(PEND_STEPS + 1);
   localparam int unsigned MIRROR_DEPTH = 2 * BRANCHES * ENTRIES * 2;
   localparam int unsigned MIRROR_ADDR_W = $clog2(MIRROR_DEPTH);
@@ -62,19 +58,6 @@ module kcf_dpd_lut #(
     $error("kcf_dpd_lut: too many branches for the request");
   end
 
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-
-  typedef struct packed {
-    diff_t q;
-    diff_t i;
-  } coef_diff_t;
-
-  typedef struct packed {
-    product_t q;
-    product_t i;
-  } coef_product_t;
-
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
@@ -86,14 +69,14 @@ module kcf_dpd_lut #(
 
   assign shadow = !active_bank_q;
 
-  kcf_dpd_branch_t [         1:0][BRANCHES-1:0]                   settings_q;
-  logic            [         1:0][BRANCHES-1:0][ENTRIES-1:0][1:0] written_q;
-  logic            [BRANCHES-1:0]                                 branch_blocked;
+  kcf_dpd_branch_t [         1:0][BRANCHES-1:0] settings_q;
+  logic            [BRANCHES-1:0][         1:0] filled;
+  logic            [BRANCHES-1:0]               branch_blocked;
 
   // A swap is blocked by an enabled shadow branch with an entry not written
   always_comb begin
     for (int branch = 0; branch < BRANCHES; branch++) begin
-      branch_blocked[branch] = settings_q[shadow][branch].enable && !(&written_q[shadow][branch]);
+      branch_blocked[branch] = settings_q[shadow][branch].enable && !filled[branch][shadow];
     end
   end
 
@@ -148,77 +131,62 @@ module kcf_dpd_lut #(
   assign lut_status.pending     = pending_q;
 
   // ---------------------------------------------------------------------------
-  // Shadow writes
+  // Shadow settings
   // ---------------------------------------------------------------------------
 
-  // Writes decode their address, so that no shifter spans the arrays. The
-  // tables are data and have no reset. Entries are split by parity, so that
-  // the two neighbours of any position sit in different arrays.
-  kcf_dpd_coef_t [        1:0][BRANCHES-1:0][EVEN-1:0] even_q;
-  kcf_dpd_coef_t [        1:0][BRANCHES-1:0][ ODD-1:0] odd_q;
-  logic          [        1:0][BRANCHES-1:0]           setting_select;
-  logic          [ENTRIES-1:0]                         entry_hit;
-  logic          [ COEF_W-1:0]                         write_value;
+  logic [1:0][BRANCHES-1:0] setting_select;
 
-  assign write_value = lut_req.wdata[COEF_W-1:0];
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      entry_hit[entry] = lut_req.entry == ENTRY_IDX_W'(entry);
-    end
-  end
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
-      logic table_select;
-
+  for (genvar bank = 0; bank < 2; bank++) begin : g_setting_bank
+    for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_setting
       assign setting_select[bank][branch] = shadow == bank[0]
                                             && lut_req.branch == BRANCH_IDX_W'(branch);
-      assign table_select = table_write && setting_select[bank][branch];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           settings_q[bank][branch] <= '0;
-          written_q[bank][branch]  <= '0;
-        end else begin
-          if (setting_write && setting_select[bank][branch]) begin
-            settings_q[bank][branch] <= '{
-                env_delay: lut_req.wdata[10:8],
-                data_delay: lut_req.wdata[6:4],
-                enable: lut_req.wdata[0]
-            };
-          end
-          for (int entry = 0; entry < ENTRIES; entry++) begin
-            if (table_select && entry_hit[entry]) begin
-              written_q[bank][branch][entry][lut_req.comp] <= 1'b1;
-            end
-          end
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (table_select) begin
-          for (int half = 0; half < EVEN; half++) begin
-            if (entry_hit[2*half]) begin
-              if (lut_req.comp) begin
-                even_q[bank][branch][half].q <= write_value;
-              end else begin
-                even_q[bank][branch][half].i <= write_value;
-              end
-            end
-          end
-          for (int half = 0; half < ODD; half++) begin
-            if (entry_hit[2*half+1]) begin
-              if (lut_req.comp) begin
-                odd_q[bank][branch][half].q <= write_value;
-              end else begin
-                odd_q[bank][branch][half].i <= write_value;
-              end
-            end
-          end
+        end else if (setting_write && setting_select[bank][branch]) begin
+          settings_q[bank][branch] <= '{
+              env_delay: lut_req.wdata[10:8],
+              data_delay: lut_req.wdata[6:4],
+              enable: lut_req.wdata[0]
+          };
         end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Branch tables
+  // ---------------------------------------------------------------------------
+
+  // Each branch holds both banks of its table, the written bits and the
+  // interpolation of every lane, stages ENV_LAT + 1 to ENV_LAT + 4
+  logic          [  COEF_W-1:0]            write_value;
+  kcf_dpd_coef_t [BRANCHES-1:0][LANES-1:0] gain;
+
+  assign write_value = lut_req.wdata[COEF_W-1:0];
+
+  for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
+    logic branch_write;
+
+    assign branch_write = table_write && lut_req.branch == BRANCH_IDX_W'(branch);
+
+    kcf_dpd_lut_branch #(
+        .CFG(CFG)
+    ) u_branch (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .step       (step),
+        .table_write(branch_write),
+        .write_bank (shadow),
+        .write_entry(lut_req.entry),
+        .write_comp (lut_req.comp),
+        .write_value(write_value),
+        .filled     (filled[branch]),
+        .read_bank  (env_in.tag.bank),
+        .pos        (env_in.pos[branch]),
+        .gain       (gain[branch])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -287,145 +255,35 @@ module kcf_dpd_lut #(
   end
 
   // ---------------------------------------------------------------------------
-  // Entry read, stage ENV_LAT + 1
+  // Tags and settings, stages ENV_LAT + 1 to ENV_LAT + 4
   // ---------------------------------------------------------------------------
 
-  // Position i reads even entry (i + 1) / 2 and odd entry i / 2, both from the
-  // beat's bank. The selects are one-hot over both banks, so the reads are
-  // AND-OR trees and no bank multiplexer stands in front of them.
-  kcf_dpd_tag_t                                        tag_1_q;
-  kcf_dpd_coef_t [BRANCHES-1:0][LANES-1:0]             low_1_q;
-  kcf_dpd_coef_t [BRANCHES-1:0][LANES-1:0]             high_1_q;
-  logic          [BRANCHES-1:0][LANES-1:0][FRAC_W-1:0] frac_1_q;
-  kcf_dpd_coef_t [BRANCHES-1:0][LANES-1:0]             low_read;
-  kcf_dpd_coef_t [BRANCHES-1:0][LANES-1:0]             high_read;
-
-  for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_read_branch
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_read_lane
-      logic          [INDEX_W-1:0]           index;
-      logic          [  ENTRIES:0]           index_hit;
-      logic          [        1:0][EVEN-1:0] even_hit;
-      logic          [        1:0][ ODD-1:0] odd_hit;
-      kcf_dpd_coef_t                         even_word;
-      kcf_dpd_coef_t                         odd_word;
-
-      assign index = env_in.pos[branch][lane].index;
-
-      // index_hit[e + 1] is set for index e
-      always_comb begin
-        index_hit[0] = 1'b0;
-        for (int entry = 0; entry < ENTRIES; entry++) begin
-          index_hit[entry+1] = index == INDEX_W'(entry);
-        end
-        for (int bank = 0; bank < 2; bank++) begin
-          for (int half = 0; half < EVEN; half++) begin
-            even_hit[bank][half] = env_in.tag.bank == bank[0]
-                                   && (index_hit[2*half] || index_hit[2*half+1]);
-          end
-          for (int half = 0; half < ODD; half++) begin
-            odd_hit[bank][half] = env_in.tag.bank == bank[0]
-                                  && (index_hit[2*half+1] || index_hit[2*half+2]);
-          end
-        end
-      end
-
-      always_comb begin
-        even_word = '0;
-        odd_word  = '0;
-        for (int bank = 0; bank < 2; bank++) begin
-          for (int half = 0; half < EVEN; half++) begin
-            even_word |= {COEF_BITS{even_hit[bank][half]}} & even_q[bank][branch][half];
-          end
-          for (int half = 0; half < ODD; half++) begin
-            odd_word |= {COEF_BITS{odd_hit[bank][half]}} & odd_q[bank][branch][half];
-          end
-        end
-      end
-
-      // At the last entry both neighbours are the even entry
-      assign low_read[branch][lane] = index[0] ? odd_word : even_word;
-      assign high_read[branch][lane] = (index[0] || index == INDEX_W'(LAST)) ? even_word : odd_word;
-    end
-  end
+  kcf_dpd_tag_t                   tag_1_q;
+  kcf_dpd_tag_t                   tag_2_q;
+  kcf_dpd_tag_t                   tag_3_q;
+  kcf_dpd_tag_t                   out_tag_q;
+  kcf_dpd_branch_t [BRANCHES-1:0] out_settings_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_1_q  <= '0;
-      low_1_q  <= '0;
-      high_1_q <= '0;
-      frac_1_q <= '0;
+      tag_1_q        <= '0;
+      tag_2_q        <= '0;
+      tag_3_q        <= '0;
+      out_tag_q      <= '0;
+      out_settings_q <= '0;
     end else if (step) begin
-      tag_1_q  <= env_in.tag;
-      low_1_q  <= low_read;
-      high_1_q <= high_read;
-      for (int branch = 0; branch < BRANCHES; branch++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          frac_1_q[branch][lane] <= env_in.pos[branch][lane].frac;
-        end
-      end
+      tag_1_q        <= env_in.tag;
+      tag_2_q        <= tag_1_q;
+      tag_3_q        <= tag_2_q;
+      out_tag_q      <= tag_3_q;
+      out_settings_q <= settings_q[tag_3_q.bank];
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Difference, product and sum, stages ENV_LAT + 2 to ENV_LAT + 4
-  // ---------------------------------------------------------------------------
-
-  // floor((f d + 512) / 1024) is the product shifted down by ten, plus its
-  // bit 9. The result lies between the two entries, so the sum is formed
-  // modulo 2^COEF_W. Bit 9 is zero-extended by concatenation because Yosys
-  // read_slang sign-extends a size cast of a bit of a signed typedef.
-  kcf_dpd_tag_t                                        tag_2_q;
-  kcf_dpd_coef_t [BRANCHES-1:0][LANES-1:0]             low_2_q;
-  coef_diff_t    [BRANCHES-1:0][LANES-1:0]             diff_2_q;
-  logic          [BRANCHES-1:0][LANES-1:0][FRAC_W-1:0] frac_2_q;
-  kcf_dpd_tag_t                                        tag_3_q;
-  kcf_dpd_coef_t [BRANCHES-1:0][LANES-1:0]             low_3_q;
-  coef_product_t [BRANCHES-1:0][LANES-1:0]             product_3_q;
-
-  function automatic logic [COEF_W-1:0] round_add(input logic [COEF_W-1:0] low,
-                                                  input product_t product);
-    return low + product[FRAC_W+COEF_W-1:FRAC_W] + {{(COEF_W - 1) {1'b0}}, product[FRAC_W-1]};
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_2_q     <= '0;
-      low_2_q     <= '0;
-      diff_2_q    <= '0;
-      frac_2_q    <= '0;
-      tag_3_q     <= '0;
-      low_3_q     <= '0;
-      product_3_q <= '0;
-      lut_out     <= '0;
-    end else if (step) begin
-      tag_2_q  <= tag_1_q;
-      low_2_q  <= low_1_q;
-      frac_2_q <= frac_1_q;
-      tag_3_q  <= tag_2_q;
-      low_3_q  <= low_2_q;
-      for (int branch = 0; branch < BRANCHES; branch++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          diff_2_q[branch][lane].i <= DIFF_W'(high_1_q[branch][lane].i)
-                                      - DIFF_W'(low_1_q[branch][lane].i);
-          diff_2_q[branch][lane].q <= DIFF_W'(high_1_q[branch][lane].q)
-                                      - DIFF_W'(low_1_q[branch][lane].q);
-          product_3_q[branch][lane].i <= $signed(
-              {1'b0, frac_2_q[branch][lane]}
-          ) * diff_2_q[branch][lane].i;
-          product_3_q[branch][lane].q <= $signed(
-              {1'b0, frac_2_q[branch][lane]}
-          ) * diff_2_q[branch][lane].q;
-          lut_out.gain[branch][lane].i <= round_add(
-              low_3_q[branch][lane].i, product_3_q[branch][lane].i
-          );
-          lut_out.gain[branch][lane].q <= round_add(
-              low_3_q[branch][lane].q, product_3_q[branch][lane].q
-          );
-        end
-      end
-      lut_out.tag      <= tag_3_q;
-      lut_out.settings <= settings_q[tag_3_q.bank];
-    end
+  always_comb begin
+    lut_out.tag      = out_tag_q;
+    lut_out.settings = out_settings_q;
+    lut_out.gain     = gain;
   end
 
   // ---------------------------------------------------------------------------
@@ -467,37 +325,39 @@ module kcf_dpd_lut #(
       swap_request
   )));
 
-  // Positions as the envelope unit forms them
-  for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch_check
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
-      a_pos_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        env_in.pos[branch][lane].index < INDEX_W'(LAST)
-          || env_in.pos[branch][lane].index == INDEX_W'(LAST)
-           && env_in.pos[branch][lane].frac == '0);
-    end
-  end
+  // A read of a written entry returns the flops' value from the mirror. The
+  // flops and written bits are reached by name inside the branches, because
+  // no port of a branch reads them.
+  localparam int unsigned SELECT_W = $clog2(BRANCHES);
 
-  // A read of a written entry returns the flops' value from the mirror
-  logic                             read_bank_q;
-  logic          [BRANCH_IDX_W-1:0] read_branch_q;
-  logic          [ ENTRY_IDX_W-1:0] read_entry_q;
-  logic                             read_comp_q;
-  logic                             read_written_q;
-  kcf_dpd_coef_t                    read_word;
+  logic                            read_bank_q;
+  logic          [   SELECT_W-1:0] read_branch_q;
+  logic          [ENTRY_IDX_W-1:0] read_entry_q;
+  logic                            read_comp_q;
+  logic                            read_written_q;
+  logic          [   BRANCHES-1:0] branch_written;
+  kcf_dpd_coef_t [   BRANCHES-1:0] branch_word;
+  kcf_dpd_coef_t                   read_word;
+
+  for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_mirror_check
+    assign branch_written[branch] =
+        g_branch[branch].u_branch.written_q[shadow][lut_req.entry][lut_req.comp];
+    assign branch_word[branch] = read_entry_q[0]
+        ? g_branch[branch].u_branch.odd_q[read_bank_q][read_entry_q>>1]
+        : g_branch[branch].u_branch.even_q[read_bank_q][read_entry_q>>1];
+  end
 
   always_ff @(posedge clk) begin
     if (table_read) begin
       read_bank_q    <= shadow;
-      read_branch_q  <= lut_req.branch;
+      read_branch_q  <= lut_req.branch[SELECT_W-1:0];
       read_entry_q   <= lut_req.entry;
       read_comp_q    <= lut_req.comp;
-      read_written_q <= written_q[shadow][lut_req.branch][lut_req.entry][lut_req.comp];
+      read_written_q <= branch_written[lut_req.branch[SELECT_W-1:0]];
     end
   end
 
-  assign read_word = read_entry_q[0] ? odd_q[read_bank_q][read_branch_q][read_entry_q>>1]
-                                     : even_q[read_bank_q][read_branch_q][read_entry_q>>1];
+  assign read_word = branch_word[read_branch_q];
 
   a_mirror :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -99,14 +99,15 @@ Results
 =======
 
 The figures per module are given in the table below. They were measured with
-``make dpd-coverage`` on every top-level test, all of which passed (37 in the large build and 36 in the small),
+``make dpd-coverage`` on every top-level test, all of which passed (38 in the large build and 37 in the small),
 and on the five unit testbenches. The known-failures list of the DPD was
 empty.
 
 ==================  =====================  =====================
 Module              Lines                  Branches
 ==================  =====================  =====================
-kcf_dpd_act         34/34 (100%)           26/26 (100%)
+kcf_dpd_act         22/22 (100%)           18/18 (100%)
+kcf_dpd_act_branch  13/13 (100%)           8/8 (100%)
 kcf_dpd_align       83/83 (100%)           56/56 (100%)
 kcf_dpd_align_post  218/218 (100%)         60/64 (93.8%)
 kcf_dpd_capture     41/41 (100%)           20/20 (100%)
@@ -115,13 +116,14 @@ kcf_dpd_div         13/13 (100%)           16/16 (100%)
 kcf_dpd_env         37/37 (100%)           14/14 (100%)
 kcf_dpd_frac        46/48 (95.8%)          11/12 (91.7%)
 kcf_dpd_isqrt       18/18 (100%)           6/6 (100%)
-kcf_dpd_lut         79/79 (100%)           38/38 (100%)
+kcf_dpd_lut         31/31 (100%)           18/18 (100%)
+kcf_dpd_lut_branch  50/50 (100%)           22/22 (100%)
 kcf_dpd_obs         27/27 (100%)           32/32 (100%)
 kcf_dpd_obs_gain    22/24 (91.7%)          3/4 (75.0%)
 kcf_dpd_regs        208/212 (98.1%)        50/50 (100%)
 kcf_dpd_stats       37/37 (100%)           5/6 (83.3%)
 kcf_dpd_top         13/13 (100%)           8/8 (100%)
-All                 949/957 (99.2%)        395/402 (98.3%)
+All                 952/960 (99.2%)        397/404 (98.3%)
 ==================  =====================  =====================
 
 The figures of each build alone are printed by the report step for
@@ -131,9 +133,9 @@ checked.
 ==================  =====================  =====================
 Build               Lines                  Branches
 ==================  =====================  =====================
-Large               949/957 (99.2%)        392/402 (97.5%)
-Small               940/948 (99.2%)        380/390 (97.4%)
-Both, merged        949/957 (99.2%)        395/402 (98.3%)
+Large               952/960 (99.2%)        394/404 (97.5%)
+Small               943/951 (99.2%)        382/392 (97.4%)
+Both, merged        952/960 (99.2%)        397/404 (98.3%)
 ==================  =====================  =====================
 
 Exclusions
@@ -283,7 +285,7 @@ Row  Place                      Class    Fault                                  
 47   kcf_dpd_capture.sv:102     data     level lane loop ``>= 0`` to ``> 0``           dpd_capture_level_lanes    Killed by the new test
 48   kcf_dpd_align.sv:168       data     ``-`` to ``+`` in ``base_q``                  unit_dpd_align             Killed
 49   kcf_dpd_align_post.sv:435  data     ``||`` to ``&&`` in ``no_energy_q``           unit_dpd_align             Waived
-50   kcf_dpd_act.sv:70          data     ``+`` to ``-`` in the line length check       unit_dpd_act               Equivalent (m50)
+50   kcf_dpd_act.sv:57          data     ``+`` to ``-`` in the line length check       unit_dpd_act               Equivalent (m50)
 51   kcf_dpd_align.sv:155       data     ``!half_q`` to ``half_q``                     unit_dpd_align             Killed
 52   kcf_dpd_align.sv:192       data     ``half_q`` set to 1 for the full pass          unit_dpd_align             Killed
 53   kcf_dpd_capture.sv:190     data     ``aborting_q`` left at 0 on an abort           unit_dpd_obs               Killed

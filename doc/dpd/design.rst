@@ -53,17 +53,19 @@ Units
 
 Each unit has a design section of its own, listed in the table below.
 
-================  ==========================================
-Unit              Document
-================  ==========================================
-kcf_dpd_top       DPD Actuator Top Level
-kcf_dpd_env       Amplitude and Envelope Unit
-kcf_dpd_lut       Gain Tables and Interpolation
-kcf_dpd_act       Actuator Datapath
-kcf_dpd_obs       Capture Unit Design
-kcf_dpd_align     Kohima DPD Actuator Alignment Design
-kcf_dpd_regs      Register Unit
-================  ==========================================
+====================  ==========================================
+Unit                  Document
+====================  ==========================================
+kcf_dpd_top           DPD Actuator Top Level
+kcf_dpd_env           Amplitude and Envelope Unit
+kcf_dpd_lut           Gain Tables and Interpolation
+kcf_dpd_lut_branch    Gain Tables and Interpolation
+kcf_dpd_act           Actuator Datapath
+kcf_dpd_act_branch    Actuator Datapath
+kcf_dpd_obs           Capture Unit Design
+kcf_dpd_align         Kohima DPD Actuator Alignment Design
+kcf_dpd_regs          Register Unit
+====================  ==========================================
 
 ********
 Sizing
@@ -72,7 +74,7 @@ Sizing
 The tables are held in flops, as the architecture gives them, so that both
 lanes of every branch read two entries in one cycle without RAM ports. They
 hold 56,160 bits in the large build and 37,440 in the small build, which makes
-kcf_dpd_lut the largest unit (353,268 cells in the large build before
+kcf_dpd_lut the largest unit (352,555 cells in the large build before
 placement). The register reads of the tables come from a RAM copy of both
 banks, which saves a read multiplexer over every table flop. The capture RAMs
 and the integer delay line of the capture map to macros.

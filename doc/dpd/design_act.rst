@@ -22,7 +22,10 @@ every branch and lane beside the table value, multiplies the two, sums the
 products of all branches in an adder tree and rounds and saturates the sum
 once. A beat with its bypass tag set leaves with its input samples instead.
 The unit also carries the input samples and their amplitudes to stage 23,
-where the observation unit taps them.
+where the observation unit taps them. The sample select and the product of
+each branch are held in a ``kcf_dpd_act_branch`` of their own, and the unit
+holds one per branch beside the delay line, the adder tree and the output
+stage.
 
 Every register of the unit advances on ``step`` only, so the unit holds its
 state while the transmit pipeline stalls. Reset clears every register, which
@@ -46,13 +49,29 @@ Port             Dir    Content
 ``saturated``    out    Per lane, the output sample was limited, stage 23
 ===============  =====  ===================================================
 
+The ports of ``kcf_dpd_act_branch`` are given in the table below. Its only
+parameter is the build configuration, of which it uses the number of lanes.
+
+================  =====  ==================================================
+Port              Dir    Content
+================  =====  ==================================================
+``step``          in     Pipeline enable
+``taps``          in     The eight delayed samples of every lane, stage 15
+``enable``        in     Branch enable of the tagged bank, stage 15
+``data_delay``    in     Data delay of the tagged bank, stage 15
+``gain``          in     F of every lane of the branch, stage 15
+``term``          out    P_I (index 0) and P_Q (index 1) of every lane,
+                         stage 18
+================  =====  ==================================================
+
 ******
 Stages
 ******
 
 The eight steps from ``lut_in`` to ``out_beat`` are listed in the table
 below. Widths are per branch and lane up to stage 18 and per lane after it.
-Both builds take the same eight steps.
+Both builds take the same eight steps. The registers of stages 16 to 18 are
+in every ``kcf_dpd_act_branch`` and the others in ``kcf_dpd_act``.
 
 =====  ===============  ========================================  ==========
 Stage  Register         Content                                   Width
@@ -61,7 +80,7 @@ Stage  Register         Content                                   Width
                         branch
 16     ``gain_q``       Table value F                             2 x 18
 17     ``product_q``    I F_I, Q F_Q, I F_Q and Q F_I             4 x 34
-18     ``term_q``       P_I and P_Q                               2 x 35
+18     ``term``         P_I and P_Q                               2 x 35
 19     Tree level 1     Sums of two branches                      2 x 36
 20     Tree level 2     Sums of four branches                     2 x 37
 21     Tree level 3     Sums of eight branches                    2 x 38
@@ -88,8 +107,9 @@ samples that a delay can select is therefore taken from the beats at stages 15
 to 19 (large) or 15 to 22 (small). For lane k and delay l, the tap is sample
 L H + k - l of the window, where L is the number of lanes, H the number of
 beats back and sample 0 the first lane of the oldest beat. Each branch and
-lane selects one of the eight taps with its data delay. The delay and the
-enable come from ``lut_in.settings``, so they belong to the bank of the beat.
+lane selects one of the eight taps with its data delay. The taps are formed
+once in ``kcf_dpd_act`` and go to every branch. The delay and the enable come
+from ``lut_in.settings``, so they belong to the bank of the beat.
 
 Because the chain resets to zero and every stage advances on the same step,
 the samples before beat 0 read as zero, as the interface requires.
@@ -149,12 +169,14 @@ Synthesis
 The unit was synthesized alone for ASAP7 at the slow corner with
 ``make synth-unit-kcf_dpd_act`` (``SYN_BUILD=small`` for the small build),
 with 500 ps of input and output delay on its ports. The results are given in
-the table below. The worst path in both builds runs from the table value
-register through a multiplier into ``product_q``.
+the table below. The large build was synthesized with the branches in
+``kcf_dpd_act_branch`` and the small build before that split, which moved
+logic between modules and changed no register. The worst path in both builds
+runs from the table value register through a multiplier into ``product_q``.
 
 =======  ========  ==============  ======================
 Build    Cells     Area (um2)      Worst setup slack (ps)
 =======  ========  ==============  ======================
-Large    175958    23144.8         546.4
+Large    175802    23125.2         558.7
 Small    60187     7935.5          609.1
 =======  ========  ==============  ======================

@@ -15,13 +15,15 @@ Gain Tables and Interpolation
 Structure
 *********
 
-``kcf_dpd_lut`` holds the two table banks of every branch with their banked
-settings, serves the table and setting requests of ``kcf_dpd_regs``, runs the
-bank swap, and interpolates the table value F of every branch and lane. A beat
-arrives from ``kcf_dpd_env`` at stage 11 with its bank tag and leaves at stage
-15 with the same tag, the settings of its bank and its table values. The unit
-also tells ``kcf_dpd_env`` which bank is in force and passes that bank's
-settings, so that the envelope delay of a beat comes from the bank of its tag.
+``kcf_dpd_lut`` holds the banked settings of every branch, serves the table
+and setting requests of ``kcf_dpd_regs``, runs the bank swap and carries the
+tags of every beat. It holds one ``kcf_dpd_lut_branch`` per branch, which
+contains the two table banks of that branch with their written bits and reads
+and interpolates the table value F of every lane. A beat arrives from
+``kcf_dpd_env`` at stage 11 with its bank tag and leaves at stage 15 with the
+same tag, the settings of its bank and its table values. The unit also tells
+``kcf_dpd_env`` which bank is in force and passes that bank's settings, so
+that the envelope delay of a beat comes from the bank of its tag.
 
 The interpolation registers advance on ``step`` only and reset to zero. The
 bank state, the settings, the written bits and the response registers are
@@ -49,6 +51,26 @@ The unit has type parameters for its request, response, tap, output and
 settings types. They default to the package types, and the formal proof
 replaces them with types of a reduced size.
 
+The ports of ``kcf_dpd_lut_branch`` are given in the table below. Its only
+parameter is the build configuration, of which it uses the number of lanes.
+``kcf_dpd_lut`` drives the write inputs of every branch from the request and
+the read inputs from ``env_in``.
+
+===============  =====  ==========================================================
+Port             Dir    Content
+===============  =====  ==========================================================
+``step``         in     Pipeline enable
+``table_write``  in     Accepted table write to this branch
+``write_bank``   in     Bank that takes the write, the shadow bank
+``write_entry``  in     Entry of the write
+``write_comp``   in     Component of the write, 0 for I and 1 for Q
+``write_value``  in     18-bit value of the write
+``filled``       out    Per bank, both written bits of every entry are set
+``read_bank``    in     Bank tag of the beat at stage 11
+``pos``          in     Positions of every lane of the branch, stage 11
+``gain``         out    F of every lane of the branch, stage 15
+===============  =====  ==========================================================
+
 *************
 Table storage
 *************
@@ -66,9 +88,12 @@ entry i / 2. The low neighbour F_i is the odd word for odd i and the even word
 otherwise, and the high neighbour is the other word, except at i = 64, where
 both neighbours are the even entry 32.
 
-Writes decode their branch and entry into per-entry enables. Each branch and
-bank also has one written bit per entry and component, reset to zero, and its
-settings word (enable, data delay, envelope delay), reset to zero.
+``kcf_dpd_lut`` decodes the branch of a write, and each branch decodes the
+entry into per-entry enables. Each branch and bank also has one written bit
+per entry and component, reset to zero, which is held in the branch, and a
+settings word (enable, data delay, envelope delay), reset to zero, which is
+held in ``kcf_dpd_lut``. A swap is refused when a branch enabled in the shadow
+bank has ``filled`` low for that bank.
 
 A table read over APB is served from a copy of both banks in a
 ``kcf_ram_1p`` of 18-bit words, written together with the flops. The word of
@@ -138,7 +163,8 @@ Stages
 ***********
 
 The four steps from ``env_in`` to ``lut_out`` are listed in the table below.
-Widths are per branch and lane and per component.
+Widths are per branch and lane and per component. The settings register is
+in ``kcf_dpd_lut`` and the others are in every ``kcf_dpd_lut_branch``.
 
 =====  ======================  =========================================  ==========
 Stage  Register                Content                                    Width
@@ -147,11 +173,12 @@ Stage  Register                Content                                    Width
 12     ``high_1_q``            F_j, entry min(i + 1, 64)                  18
 13     ``diff_2_q``            d = F_j - F_i                              19
 14     ``product_3_q``         f d, the 19 x 11 multiply                  30
-15     ``lut_out.gain``        F = F_i + floor((f d + 512) / 1024)        18
-15     ``lut_out.settings``    Settings of the tagged bank                7 a branch
+15     ``gain``                F = F_i + floor((f d + 512) / 1024)        18
+15     ``out_settings_q``      Settings of the tagged bank                7 a branch
 =====  ======================  =========================================  ==========
 
-The fraction, F_i and the tags move beside these registers. At stage 15,
+The fraction and F_i move beside these registers in the branch, and the tags
+move in ``kcf_dpd_lut`` (``tag_1_q`` to ``tag_3_q`` and ``out_tag_q``). At stage 15,
 floor((f d + 512) / 1024) is formed as f d shifted right by 10 plus bit 9 of
 f d. F lies between F_i and F_j, so the sum is formed in 18 bits and no adder
 over 24 bits is needed.
@@ -184,9 +211,11 @@ lane. A value is compared once both of its entries have been written since
 the start of the run.
 
 The bank rule is proved with SymbiYosys at two branches, with one and with
-two lanes (``dpd_formal``). The checker ``kcf_dpd_lut_props_fv`` is bound into
-the unit, and the harness drives the tap register in the same way as the
-testbench. The proved properties are:
+two lanes (``dpd_formal``). Two checkers are bound in. ``kcf_dpd_lut_props_fv``
+in ``kcf_dpd_lut`` holds the properties of the writes, tags and settings, and
+``kcf_dpd_lut_branch_props_fv`` in every ``kcf_dpd_lut_branch`` those of the
+entries read and held. The harness drives the tap register in the same way
+as the testbench. The proved properties are:
 
 * no table or setting write is accepted while a beat tagged with the shadow
   bank is at any stage from 11 to 23,
@@ -195,9 +224,11 @@ testbench. The proved properties are:
   no write from the read until the beat leaves the unit.
 
 The proof is unbounded, by k-induction at depth 2, with lemmas on the pending
-counter, the tags in flight and the entries held in the stages. The product
+counter, the tags in flight and the entries held in the stages. Each branch
+checker follows the bank and presence of the beats in its own stages, and a
+lemma of the harness states that they match the beats of the unit checker. The product
 and the rounding hold no bank state and are left out of the proof, because
-the multiply dominates the solver time. In the unit testbench the same
+the multiply dominates the solver time. In the unit testbench the branch
 checker also compares the product and F with the interpolation formula, and
 the entries held at stage 15 with the tagged bank. The register read copy is
 cut out of the proof, because no property depends on its data. The results
@@ -206,10 +237,30 @@ are given in the table below.
 ==============  ======================  ==========  ======
 Task            Size                    Time        Result
 ==============  ======================  ==========  ======
-``lanes1``      2 branches, 1 lane      70 s        pass
-``lanes2``      2 branches, 2 lanes     198 s       pass
-``cover``       2 branches, 1 lane      102 s       pass
+``lanes1``      2 branches, 1 lane      32 s        pass
+``lanes2``      2 branches, 2 lanes     77 s        pass
+``cover``       2 branches, 1 lane      13 s        pass
 ==============  ======================  ==========  ======
 
 The cover task reaches an output of the old bank while the swap is pending, a
 write refused while it is pending and a write in the first cycle after it.
+
+*********
+Synthesis
+*********
+
+The unit was synthesized alone for ASAP7 at the slow corner with
+``make synth-unit-kcf_dpd_lut`` on the large build, with 500 ps of input and
+output delay on its ports. The result is given in the table below. The worst
+paths run from the request port to the written bits of a branch, and the
+worst path inside the unit is the product of the interpolation
+(``diff_2_q`` to ``product_3_q``, 735.7 ps of slack).
+
+=======  ========  ===========  ===============  ======================
+Build    Cells     Area (um2)   Flop area (um2)  Worst setup slack (ps)
+=======  ========  ===========  ===============  ======================
+Large    352555    58415.4      24277.5          725.4
+=======  ========  ===========  ===============  ======================
+
+The area contains the 13 macros of the register read copy (4471.8 um2). The
+small build was not synthesized after the split into branches.

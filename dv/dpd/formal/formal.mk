@@ -15,9 +15,10 @@ DPD_FV_RUNS := kcf_dpd_lut.lanes2 kcf_dpd_lut.lanes1 kcf_dpd_lut.cover
 
 DPD_FV_TOOLS := sby yosys yosys-smtbmc bitwuzla verilator slang
 
-DPD_FV_SOURCES := rtl/kcf_dpd_pkg.sv rtl/kcf_ram_1p.sv rtl/kcf_dpd_lut.sv \
-                  dv/dpd/formal/kcf_dpd_lut_props_fv.sv dv/dpd/formal/kcf_dpd_lut_bind.sv \
-                  dv/dpd/formal/kcf_dpd_lut_fv.sv
+DPD_FV_SOURCES := rtl/kcf_dpd_pkg.sv rtl/kcf_ram_1p.sv rtl/kcf_dpd_lut_branch.sv \
+                  rtl/kcf_dpd_lut.sv dv/dpd/formal/kcf_dpd_lut_props_fv.sv \
+                  dv/dpd/formal/kcf_dpd_lut_branch_props_fv.sv \
+                  dv/dpd/formal/kcf_dpd_lut_bind.sv dv/dpd/formal/kcf_dpd_lut_fv.sv
 
 .PHONY: dpd_formal dpd_formal-tools dpd_formal-sva dpd_formal-runs $(DPD_FV_RUNS:%=dpd_formal-run-%)
 

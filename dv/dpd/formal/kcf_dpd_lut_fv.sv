@@ -144,6 +144,18 @@ module kcf_dpd_lut_fv #(
   assert property (@(posedge clk) disable iff (!rst_n)
     lut_status.active_bank == active_bank && active_settings == u_lut.settings_q[active_bank]);
 
+  // Every branch checker follows the same beats as the unit checker
+  for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_link
+    for (genvar stage = 1; stage <= LUT_LAT; stage++) begin : g_stage
+      l_branch_beats :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        u_lut.g_branch[branch].u_branch.u_branch_props.bank_q[stage]
+          == u_lut.u_lut_props.flight_q[stage].bank
+          && u_lut.g_branch[branch].u_branch.u_branch_props.live_q[stage]
+          == u_lut.u_lut_props.live_q[stage]);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------

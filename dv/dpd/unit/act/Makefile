@@ -8,6 +8,7 @@ ROOT      := $(abspath $(HERE)/../../../..)
 RTL       := $(ROOT)/rtl
 BUILD_DIR ?= build
 SOURCES   := $(RTL)/kcf_dpd_pkg.sv \
+             $(RTL)/kcf_dpd_act_branch.sv \
              $(RTL)/kcf_dpd_act.sv
 TB        := $(HERE)/tb_kcf_dpd_act.cpp
 HEADERS   := $(HERE)/act_model.h

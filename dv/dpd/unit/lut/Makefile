@@ -10,15 +10,17 @@ FORMAL    := $(ROOT)/dv/dpd/formal
 BUILD_DIR ?= $(ROOT)/build/dpd-lut-unit
 SOURCES   := $(RTL)/kcf_dpd_pkg.sv \
              $(RTL)/kcf_ram_1p.sv \
+             $(RTL)/kcf_dpd_lut_branch.sv \
              $(RTL)/kcf_dpd_lut.sv \
              $(FORMAL)/kcf_dpd_lut_props_fv.sv \
+             $(FORMAL)/kcf_dpd_lut_branch_props_fv.sv \
              $(FORMAL)/kcf_dpd_lut_bind.sv \
              $(HERE)/kcf_dpd_lut_tb.sv
 TB        := $(HERE)/tb_kcf_dpd_lut.cpp
 HEADERS   := $(HERE)/lut_ref.h
 ARGS      ?=
 
-# The bank rule checker is bound in, so its properties run here as well
+# The bank rule checkers are bound in, so their properties run here as well
 VERILATOR_FLAGS := --cc --exe --build -j 2 --assert \
                    --x-assign unique --x-initial unique \
                    --top-module kcf_dpd_lut_tb \
