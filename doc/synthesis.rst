@@ -347,6 +347,8 @@ Setting                     Default         Meaning
 ==========================  ==============  ===================================
 ``PNR_TOP``                 Run name        Top module
 ``PNR_BUILD``               ``large``       Build whose file list is read
+``PNR_BLOCK``               ``cfr``         Block whose file list is read,
+                                            ``cfr`` or ``dpd``
 ``VERILOG_TOP_PARAMS``      None            Parameters of the top module
 ``PNR_UNIT``                Run name        Unit that the run belongs to
 ``PNR_SCOPE``               ``whole``       Part of the unit in the run
@@ -378,56 +380,86 @@ parameters of its instance in the large build, or at the small build where it
 is still over the limit, and shell runs take the rest of the unit. The runs
 of ``make pnr`` are listed in the table below.
 
-===================  ==========  =========  ================  =====  ==========================
-Run                  Unit        Scope      Top               Build  Contents
-===================  ==========  =========  ================  =====  ==========================
-kcf_alloc            kcf_alloc   whole      kcf_alloc         Large  Peak allocator
-kcf_cancel           kcf_cancel  whole      kcf_cancel        Large  Last cancellation stage
-                                                                     with its delay line and
-                                                                     residual counter
-                                                                     (``IS_LAST`` = 1)
-kcf_regs             kcf_regs    whole      kcf_regs          Large  Registers, carrier tables
-                                                                     and statistics
-kcf_cpg_gen          kcf_cpg     submodule  kcf_cpg_gen       Large  One pulse generator with
-                                                                     its pulse memories
-kcf_cpg_sum          kcf_cpg     submodule  kcf_cpg_sum       Large  One lane sum over the
-                                                                     eight generators
-kcf_synth            kcf_synth   whole      kcf_synth         Large  Pulse synthesis with its
-                                                                     prototype memory
-kcf_fair_loop        kcf_fair    submodule  kcf_fair_loop     Large  Weight loop (``D_W`` = 58,
-                                                                     ``LEN_W`` = 24,
-                                                                     ``SPLIT_W`` = 44)
-kcf_fair_math        kcf_fair    submodule  kcf_fair_math     Large  Weight normalization
-kcf_fair_shell       kcf_fair    shell      kcf_fair          Large  Injected energy, bank
-                                                                     records, power reports
-                                                                     and update decision
-kcf_excess_mul       kcf_excess  submodule  kcf_excess_mul    Large  Multiplier ``u_q_mul``
-                                                                     (``A_W`` = 26,
-                                                                     ``B_W`` = 25)
-kcf_excess_recip     kcf_excess  submodule  kcf_recip         Large  Reciprocal
-kcf_excess_rsqrt     kcf_excess  submodule  kcf_rsqrt         Large  Reciprocal square root
-kcf_excess_front     kcf_excess  shell      kcf_excess        Large  Energies, parabola terms,
-                                                                     target and normalized
-                                                                     ``|a|``
-kcf_excess_back      kcf_excess  shell      kcf_excess        Large  Excess, square root
-                                                                     polynomial, gain and
-                                                                     correction
-kcf_detect_halfband  kcf_detect  reduced    kcf_halfband      Small  Interpolator, one lane
-                                                                     (``LATENCY`` = 21)
-kcf_detect_guard     kcf_detect  submodule  kcf_detect_guard  Large  Guard maximum tree
-                                                                     (``EVAL_DELAY`` = 1)
-kcf_detect_front     kcf_detect  shell      kcf_detect        Large  Window controls, power,
-                                                                     threshold, rise and
-                                                                     parabola tests
-kcf_detect_back      kcf_detect  shell      kcf_detect        Large  Local maximum line,
-                                                                     sample line,
-                                                                     qualification and
-                                                                     packing
-kcf_fair_tap         kcf_top     submodule  kcf_fair_tap      Large  Input delay line and
-                                                                     injected energy of each
-                                                                     output beat
-kcf_window           kcf_ctrl    submodule  kcf_window        Large  Window sequencer
-===================  ==========  =========  ================  =====  ==========================
+========================  =============  =========  ==================  =====  ==========================
+Run                       Unit           Scope      Top                 Build  Contents
+========================  =============  =========  ==================  =====  ==========================
+kcf_alloc                 kcf_alloc      whole      kcf_alloc           Large  Peak allocator
+kcf_cancel                kcf_cancel     whole      kcf_cancel          Large  Last cancellation stage
+                                                                               with its delay line and
+                                                                               residual counter
+                                                                               (``IS_LAST`` = 1)
+kcf_regs                  kcf_regs       whole      kcf_regs            Large  Registers, carrier tables
+                                                                               and statistics
+kcf_cpg_gen               kcf_cpg        submodule  kcf_cpg_gen         Large  One pulse generator with
+                                                                               its pulse memories
+kcf_cpg_sum               kcf_cpg        submodule  kcf_cpg_sum         Large  One lane sum over the
+                                                                               eight generators
+kcf_synth                 kcf_synth      whole      kcf_synth           Large  Pulse synthesis with its
+                                                                               prototype memory
+kcf_fair_loop             kcf_fair       submodule  kcf_fair_loop       Large  Weight loop (``D_W`` = 58,
+                                                                               ``LEN_W`` = 24)
+kcf_fair_math             kcf_fair       submodule  kcf_fair_math       Large  Weight normalization
+kcf_fair_shell            kcf_fair       shell      kcf_fair            Large  Injected energy, bank
+                                                                               records, power reports
+                                                                               and update decision
+kcf_excess_mul            kcf_excess     submodule  kcf_excess_mul      Large  Multiplier ``u_q_mul``
+                                                                               (``A_W`` = 26,
+                                                                               ``B_W`` = 25)
+kcf_excess_recip          kcf_excess     submodule  kcf_recip           Large  Reciprocal
+kcf_excess_rsqrt          kcf_excess     submodule  kcf_rsqrt           Large  Reciprocal square root
+kcf_excess_front          kcf_excess     shell      kcf_excess          Large  Energies, parabola terms,
+                                                                               target and normalized
+                                                                               ``|a|``
+kcf_excess_back           kcf_excess     shell      kcf_excess          Large  Excess, square root
+                                                                               polynomial, gain and
+                                                                               correction
+kcf_detect_halfband       kcf_detect     reduced    kcf_halfband        Small  Interpolator, one lane
+                                                                               (``LATENCY`` = 21)
+kcf_detect_guard          kcf_detect     submodule  kcf_detect_guard    Large  Guard maximum tree
+                                                                               (``EVAL_DELAY`` = 1)
+kcf_detect_front          kcf_detect     shell      kcf_detect          Large  Window controls, power,
+                                                                               threshold, rise and
+                                                                               parabola tests
+kcf_detect_back           kcf_detect     shell      kcf_detect          Large  Local maximum line,
+                                                                               sample line,
+                                                                               qualification and
+                                                                               packing
+kcf_fair_tap              kcf_top        submodule  kcf_fair_tap        Large  Input delay line and
+                                                                               injected energy of each
+                                                                               output beat
+kcf_window                kcf_ctrl       submodule  kcf_window          Large  Window sequencer
+kcf_dpd_env               kcf_dpd_env    whole      kcf_dpd_env         Large  Amplitude, table positions
+                                                                               and envelope delay line
+kcf_dpd_lut_branch        kcf_dpd_lut    submodule  kcf_dpd_lut_branch  Large  Table banks, written bits,
+                                                                               reads and interpolation of
+                                                                               one branch
+kcf_dpd_lut_shell         kcf_dpd_lut    shell      kcf_dpd_lut         Large  Settings, swap control,
+                                                                               register read copy and
+                                                                               tags
+kcf_dpd_act_branch        kcf_dpd_act    submodule  kcf_dpd_act_branch  Large  Data tap and complex
+                                                                               product of one branch
+kcf_dpd_act_shell         kcf_dpd_act    shell      kcf_dpd_act         Large  Data delay line, adder
+                                                                               tree, rounding and bypass
+kcf_dpd_obs_frac          kcf_dpd_obs    reduced    kcf_dpd_frac        Small  Fractional delay filter,
+                                                                               one lane
+kcf_dpd_obs_gain          kcf_dpd_obs    submodule  kcf_dpd_obs_gain    Large  Observation gain
+kcf_dpd_obs_shell         kcf_dpd_obs    shell      kcf_dpd_obs         Large  Transmit tap, integer
+                                                                               delay line, capture
+                                                                               control and capture RAMs
+kcf_dpd_align_corr_front  kcf_dpd_align  submodule  kcf_dpd_corr        Large  Correlator up to its
+                                                                               product register
+                                                                               (``SUM_W`` = 45)
+kcf_dpd_align_corr_back   kcf_dpd_align  submodule  kcf_dpd_corr        Large  Correlator sums behind its
+                                                                               product register
+                                                                               (``SUM_W`` = 45)
+kcf_dpd_align_post        kcf_dpd_align  submodule  kcf_dpd_align_post  Large  Fractional lag, gain,
+                                                                               metric and write-back
+                                                                               (``SUM_W`` = 45)
+kcf_dpd_align_shell       kcf_dpd_align  shell      kcf_dpd_align       Large  Lag search and sequencing
+kcf_dpd_regs              kcf_dpd_regs   whole      kcf_dpd_regs        Large  Registers, table and
+                                                                               capture windows,
+                                                                               statistics and interrupts
+========================  =============  =========  ==================  =====  ==========================
 
 The units ``kcf_alloc``, ``kcf_cancel``, ``kcf_regs`` and ``kcf_synth`` are
 laid out whole, and so is ``kcf_fair_tap``, the injected-energy tap that
@@ -502,6 +534,66 @@ The following is not laid out in any run:
 * Every path that crosses a cut as one path. Each side of a cut sees a port
   with the delays of the block ports, so such a path is timed only as two
   estimates.
+
+DPD actuator runs
+=================
+
+The DPD actuator is laid out in the same way from its own file list. Its run
+files set ``PNR_BLOCK = dpd``, which makes ``syn/pnr/config.mk`` read
+``rtl/kcf_dpd_<build>.f`` and define ``KCF_DPD_BUILD_SMALL`` for the small
+build. The runs are listed in ``PNR_DPD_RUNS`` of ``syn/pnr.mk``, and
+``make pnr`` takes them with the others. ``kcf_dpd_env`` and ``kcf_dpd_regs``
+are laid out whole.
+
+``kcf_dpd_lut`` and ``kcf_dpd_act`` hold one submodule per branch,
+``kcf_dpd_lut_branch`` and ``kcf_dpd_act_branch``. Each is laid out as one
+branch of the large build, and the other branches are copies of it. A shell
+run of each unit takes the rest, with the branches cut out by their instance
+names (``g_branch*.u_branch``). Every branch of ``kcf_dpd_act`` reads the same
+delay taps, so its shell keeps one copy of the taps as outputs and drops the
+settings and table values that only pass through it to the branches.
+
+``kcf_dpd_obs`` gives 81,928 cells in the flow. It is laid out as its
+fractional delay filter, its observation gain and a shell run that holds the
+transmit tap, the integer delay line, the capture control and the capture
+RAMs. The filter of the large build gives 58,295 cells, because it filters two
+lanes. It is therefore laid out at the small build, which holds one such lane
+with the same taps and widths. Its coefficient table is a constant memory of
+64 x 144 bits, which is built from logic, so the run raises the flow's memory
+check above it.
+
+``kcf_dpd_align`` is laid out as its correlator, its post-processing and a
+shell run of the lag search and sequencing. The correlator alone gives 40,105
+cells, so it is cut at its product register (``mul_q``) into two runs. The
+front run holds the operand windows and the 16 multipliers, and the back run
+the complex sums and the accumulators. The correlator has no submodule, so
+these two runs cut out no instance.
+
+The cell counts of the flow's synthesis for the DPD runs are given in the
+table below. They were measured on the current RTL with the synthesis step
+of ``make pnr-unit-<run>``.
+
+========================  ======
+Run                       Cells
+========================  ======
+kcf_dpd_env               18,802
+kcf_dpd_lut_branch        31,736
+kcf_dpd_lut_shell         4,132
+kcf_dpd_act_branch        19,259
+kcf_dpd_act_shell         21,886
+kcf_dpd_obs_frac          30,647
+kcf_dpd_obs_gain          19,257
+kcf_dpd_obs_shell         7,880
+kcf_dpd_align_corr_front  32,253
+kcf_dpd_align_corr_back   11,062
+kcf_dpd_align_post        22,200
+kcf_dpd_align_shell       8,746
+kcf_dpd_regs              2,518
+========================  ======
+
+The second lane of the fractional delay filter of the large build is in no
+run, and neither are the stream slices and the wiring of ``kcf_dpd_top``. No
+DPD run has been taken past synthesis.
 
 Settings
 ========

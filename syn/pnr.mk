@@ -12,6 +12,14 @@ PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
 PNR_OUT   ?= $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 
+# DPD actuator runs, whose run files read the DPD file list
+PNR_DPD_RUNS := kcf_dpd_env kcf_dpd_lut_branch kcf_dpd_lut_shell \
+                kcf_dpd_act_branch kcf_dpd_act_shell \
+                kcf_dpd_obs_frac kcf_dpd_obs_gain kcf_dpd_obs_shell \
+                kcf_dpd_align_corr_front kcf_dpd_align_corr_back \
+                kcf_dpd_align_post kcf_dpd_align_shell kcf_dpd_regs
+PNR_RUNS     += $(PNR_DPD_RUNS)
+
 # A larger run needs more memory than a shared machine can give
 PNR_MAX_CELLS ?= 40000
 PNR_FLOW  ?= $(MAKE) --no-print-directory -C $(FLOW_HOME)

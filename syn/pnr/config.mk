@@ -9,14 +9,26 @@ PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 # Run
 # -----------------------------------------------------------------------------
 
-# PNR_RUN names a file of run settings beside this one. It sets PNR_TOP and
-# PNR_BUILD where they differ from the run name and the large build.
+# PNR_RUN names a file of run settings beside this one. It sets PNR_TOP,
+# PNR_BUILD and PNR_BLOCK where they differ from the run name, the large build
+# and the CFR block.
 PNR_RUN ?= kcf_alloc
 
 include $(PNR_HOME)/syn/pnr/$(PNR_RUN).mk
 
 PNR_TOP   ?= $(PNR_RUN)
 PNR_BUILD ?= large
+PNR_BLOCK ?= cfr
+
+ifeq ($(PNR_BLOCK),cfr)
+PNR_PREFIX := kcf
+PNR_SMALL  := KCF_BUILD_SMALL
+else ifeq ($(PNR_BLOCK),dpd)
+PNR_PREFIX := kcf_dpd
+PNR_SMALL  := KCF_DPD_BUILD_SMALL
+else
+$(error PNR_BLOCK must be cfr or dpd)
+endif
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(PNR_TOP)
@@ -27,11 +39,11 @@ export DESIGN_NICKNAME = $(PNR_RUN)
 # -----------------------------------------------------------------------------
 
 # The RAM wrappers are swapped for their macro views, as in the synthesis flow
-PNR_FILE_LIST := $(PNR_HOME)/rtl/kcf_$(PNR_BUILD).f
+PNR_FILE_LIST := $(PNR_HOME)/rtl/$(PNR_PREFIX)_$(PNR_BUILD).f
 PNR_SOURCES   := $(shell sed -e '/^+/d' -e '/^\/\//d' -e '/^\s*$$/d' $(PNR_FILE_LIST))
 
 export VERILOG_FILES   = $(addprefix $(PNR_HOME)/,$(patsubst rtl/kcf_ram_%,syn/kcf_ram_%,$(PNR_SOURCES)))
-export VERILOG_DEFINES = $(if $(filter small,$(PNR_BUILD)),-D KCF_BUILD_SMALL)
+export VERILOG_DEFINES = $(if $(filter small,$(PNR_BUILD)),-D $(PNR_SMALL))
 export SDC_FILE        = $(PNR_HOME)/syn/pnr/kcf.sdc
 
 # -----------------------------------------------------------------------------

@@ -1,0 +1,13 @@
+# =============================================================================
+# kcf_dpd_obs_shell.mk
+# Layout run of the DPD capture unit around its submodules
+# =============================================================================
+
+PNR_BLOCK = dpd
+PNR_UNIT  = kcf_dpd_obs
+PNR_SCOPE = shell
+PNR_TOP   = kcf_dpd_obs
+
+# The filter and the gain have runs of their own
+export PNR_SHELL_CELLS        = u_frac u_gain
+export SYNTH_CANONICALIZE_TCL = $(PNR_HOME)/syn/pnr/shell.tcl
