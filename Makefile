@@ -124,9 +124,12 @@ mutants-eqy-%: dv/mutants/eqy/m%.eqy dv/mutants/mutants.tsv
 	$(call need_tool,eqy)
 	@mkdir -p $(BUILD_DIR)/mutants/eqy/m$*
 	python3 scripts/mutants.py copy --ids $* --out $(BUILD_DIR)/mutants/eqy/m$*
-	sed 's/^read_slang /read_slang -DKCF_BUILD_SMALL /' $< > $(BUILD_DIR)/mutants/eqy/m$*-small.eqy
+	sed 's|build/mutants/eqy/|$(BUILD_DIR)/mutants/eqy/|' $< > $(BUILD_DIR)/mutants/eqy/m$*-large.eqy
+	sed 's/^read_slang /read_slang -DKCF_BUILD_SMALL /' $(BUILD_DIR)/mutants/eqy/m$*-large.eqy \
+	  > $(BUILD_DIR)/mutants/eqy/m$*-small.eqy
 	status=0; \
-	eqy -f -j 2 -d $(BUILD_DIR)/mutants/eqy/m$*-large $< > $(BUILD_DIR)/mutants/eqy/m$*-large.log & \
+	eqy -f -j 2 -d $(BUILD_DIR)/mutants/eqy/m$*-large $(BUILD_DIR)/mutants/eqy/m$*-large.eqy \
+	  > $(BUILD_DIR)/mutants/eqy/m$*-large.log & \
 	large=$$!; \
 	eqy -f -j 2 -d $(BUILD_DIR)/mutants/eqy/m$*-small $(BUILD_DIR)/mutants/eqy/m$*-small.eqy \
 	  > $(BUILD_DIR)/mutants/eqy/m$*-small.log & \
