@@ -202,35 +202,37 @@ Block
 =====
 
 The results of ``make synth SYN_BUILD=small`` are given in the table below.
-The run was made on the RTL of commit 91c512c, which has every current unit
-and differs from the present RTL only in the split of the weight loop into
-``kcf_fair_loop`` and ``kcf_fair_loop_dp``. That split moved statements
-between modules without changing any register, and an equivalence run of
-eqy matched the two loops in both builds. The run shared a heavily loaded
-machine, so its wall time is longer than on an idle one.
+The run was made on the RTL of commit 7e4d792, whose CFR units are those of
+the present RTL and include the band estimate path.
 
 ====================================  ==========================================
 Quantity                              Value
 ====================================  ==========================================
-Synthesis wall time                   59 min 47 s
-Synthesis peak memory                 2.12 GB
-Cells                                 449,099
-Area                                  80,494 um2
-Macro area                            18,988 um2 (52 + 4 macros)
-Flop area                             18,314 um2
-Worst setup slack                     412.4 ps
+Synthesis wall time                   30 min 30 s
+Synthesis peak memory                 2.33 GB
+Cells                                 493,749
+Area                                  87,702 um2
+Macro area                            20,089 um2
+Flop area                             20,081 um2
+Worst setup slack                     344.9 ps
 Total negative slack                  0 ps
 Failing endpoints                     0
-Worst hold slack, ideal clock         58.5 ps
+Worst hold slack, ideal clock         47.9 ps
 ====================================  ==========================================
 
-The worst stage is the product of a correction coefficient and a pulse tap in
-the pulse generator (``c_q`` to ``prod_iq``), followed by the first product of
-the reciprocal square root. The pulse memory writes are not among the ten
-worst stages. Almost all of the synthesis time is spent in ABC.
+The worst stage is a product of the sequential exponent and reciprocal engine
+of the weight loop (``phase_q`` to ``product_q`` in ``kcf_fair_math``),
+followed by a partial product of the threshold multiplier in ``kcf_excess``,
+a rotator sum of the band FFT and the product of a correction coefficient and
+a pulse tap in the pulse generator. Almost all of the synthesis time is spent
+in ABC.
 
-The results of ``make synth`` for the large build, from the same RTL, are
-given in the table below.
+The results of ``make synth`` for the large build are given in the table
+below. They were measured on the RTL of commit 91c512c, before the band
+estimate path was added and the split sum of the weight loop was removed, so
+they do not include ``kcf_fair_band`` (109,521 cells and 16,978 um2 in its
+unit run of the large build, section Units). The large build has not been
+synthesized whole with that path.
 
 ====================================  ==========================================
 Quantity                              Value
@@ -264,7 +266,10 @@ table below, and every row has the logic of the current RTL. The rows of
 ``kcf_detect`` and ``kcf_alloc`` were measured before the units took their
 transfer types as parameters, which changed only how their ports are declared.
 The row of ``kcf_cancel`` was measured before the pulse write and counter
-changes, which did not touch it. The wall times were measured on a shared,
+changes, which did not touch it. The rows of ``kcf_ctrl``, ``kcf_regs`` and
+``kcf_fair_band`` were measured on the band estimate path, which removed the
+split sum from ``kcf_ctrl`` and added the slot widths and carrier bands to
+``kcf_regs``. The wall times were measured on a shared,
 heavily loaded machine and are not comparable with one another.
 
 =============  =========  ===========  ======  ==============  ==========
@@ -275,8 +280,9 @@ kcf_alloc      4,704      707          0       738.9 ps        10 s
 kcf_excess     62,613     8,339        0       553.3 ps        10 min 25 s
 kcf_cpg        121,206    26,777       32      492.4 ps        46 min 45 s
 kcf_cancel     4,157      1,183        2       775.2 ps        4 s
-kcf_ctrl       75,148     12,515       8       121.5 ps        13 min 3 s
-kcf_regs       19,243     2,659        0       579.1 ps        34 s
+kcf_ctrl       63,119     10,978       8       89.3 ps         2 min 2 s
+kcf_regs       25,327     3,361        0       540.7 ps        18 s
+kcf_fair_band  109,521    16,978       8       497.8 ps        3 min 7 s
 =============  =========  ===========  ======  ==============  ==========
 
 Every iteration holds one ``kcf_detect``, ``kcf_alloc``, ``kcf_excess``,
@@ -285,7 +291,9 @@ build. The worst paths of ``kcf_ctrl`` and ``kcf_regs`` start at input ports,
 so they carry the block input delay of 500 ps. In ``kcf_cpg`` every generator
 keeps its own 43 write flops, and no write path is among the ten worst
 stages. The delay line of the injected-energy measurement sits in
-``kcf_fair_tap`` beside the output slice, outside every unit run.
+``kcf_fair_tap`` beside the output slice, outside every unit run, and
+``kcf_fair_band`` beside it holds the band sums with the eight register files
+of its folds and FFTs.
 
 Ripple carries
 ==============
