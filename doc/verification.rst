@@ -252,6 +252,30 @@ leaves to the test.
   beat s + 558 is pushed, s being the first beat of the next window, and that
   push needs input beat s + N + 558. Every test therefore ends with a flush of
   N + 576 beats, and the update of the last ended window is decided inside it.
+* fair_drift lowers carriers A and B by 10 dB at window 4 and restores A at
+  window 12 and B at window 18. The check that A leads B reads the weights of
+  window 17, five updates after A recovers. Leakage between bands lowers the
+  loop gain below 2 (Kohima-CFR Interface Specification, section Loop
+  dynamics), and on four sweep seeds of the large build A still lay below B
+  three updates after its recovery. At window 17 A leads B by at least 279 LSB
+  of CAR_LOGW in the large build and 1453 LSB in the small build, on the
+  test seed and the ten sweep seeds.
+* The quiet window of the band corners in fair_corners holds one spike on the
+  record scaled by 1/16. The 32 samples on each side of the spike are set to
+  zero, so that its two interpolated neighbours are equal and the correction
+  is the spike's own excess over the threshold. With the uneven neighbours of
+  the scaled record, the doubled parabola excess can raise the correction to
+  several LSB, and F of the window was then not zero on two sweep seeds.
+* The specification gives F = 0 when every difference of a window is at most
+  one LSB per component and the changed samples of each lane lie within
+  fewer than 16 consecutive beats, because the second stage of the transform
+  then rounds every value to zero. How far the pulse of a small correction
+  reaches depends on the weights, so fair_corners tries spike heights from
+  the threshold upward on the model alone, with the programming of the run,
+  and takes the first whose window has D above zero and F zero. It fails as
+  not reaching its case after 64 heights. On the test seed and the sweep seeds
+  the first height above the threshold (14638 LSB) gave D of 1 or 2 and F zero
+  in both builds.
 * PAPR is the 1e-4 point of the CCDF of the instantaneous power of the
   4x-interpolated output over its mean power, and it is compared with the
   threshold, which is set 7 dB above the RMS of the input. Cancellation lowers
@@ -347,10 +371,8 @@ burst_all       Small  3808, 3909              One further window
 window_enable   Large  3404                    Last commit held 256 cycles
 ==============  =====  ======================  ===================================
 
-That sweep was run before the band estimate replaced the split. Since then
-only fair_swap has been run on the sweep seeds, and it passes in both builds
-(section Band estimate in the block). In that last full sweep the only
-failures were the fair_swap runs of the large build on seeds 3202,
+That sweep was run before the band estimate replaced the split. In it the
+only failures were the fair_swap runs of the large build on seeds 3202,
 3505, 3707 and 4010. Each missed the EVM/budget spread target of 1.15 in one
 window after the swap, with spreads of 1.173, 1.164, 1.163 and 1.177. The
 output was bit-exact, and the model alone gave the same spreads
@@ -358,6 +380,14 @@ output was bit-exact, and the model alone gave the same spreads
 implementation. The largest spread of a run after the swap was 1.152 on
 average over the ten seeds in the large build, and at most 1.126 in the small
 build.
+
+A sweep after the band estimate passed 454 of its 460 runs, and fair_swap
+passed on every seed in both builds (section Band estimate in the block). The
+six failures were stimulus checks of fair_drift on seeds 3101, 3404, 3707 and
+3808 of the large build and of fair_corners on seed 3606 of the large build
+and seed 3202 of the small build. After the changes described in section
+Test conditions and open points, both tests pass on all ten seeds in both
+builds.
 
 *******************
 PAPR residual study

@@ -605,9 +605,15 @@ constexpr int kSpikeWindow = 2;
 constexpr int kBandWindows = 5;
 constexpr uint64_t kQuietLead = 512;
 constexpr uint64_t kSpikeBeat = 3000;  // into the window
+constexpr size_t kSpikeClear = 32;     // zero samples on each side
+constexpr int kSpikeHeights = 64;
 constexpr uint16_t kLevelOne = 0x8000;
 constexpr uint16_t kNarrowWidth = 64;
 
+// The samples around the spike are cleared, because the interpolated
+// neighbours of a spike on the scaled record are uneven and the doubled
+// parabola excess then corrects it by several LSB. With both neighbours equal
+// the correction is the spike's own excess over the threshold.
 void scale_for_spike(Scenario& scenario, int16_t height) {
   const int lanes = scenario.bench().config().lanes;
   OfdmSource& source = scenario.source();
@@ -618,12 +624,14 @@ void scale_for_spike(Scenario& scenario, int16_t height) {
     source.overwrite(n, static_cast<int16_t>(source.i()[n] / 16),
                      static_cast<int16_t>(source.q()[n] / 16));
   }
-  source.overwrite((kSpikeWindow * kWindowBeats + kSpikeBeat) * lanes, height, 0);
+  const size_t spike = (kSpikeWindow * kWindowBeats + kSpikeBeat) * lanes;
+  for (size_t n = spike - kSpikeClear; n <= spike + kSpikeClear; ++n) source.overwrite(n, 0, 0);
+  source.overwrite(spike, height, 0);
 }
 
 // Carrier 3 moved to a subcarrier 32 above a multiple of 64, which puts its
 // centre half way between two bin centres in both builds. Every level is 1.0,
-// so that a spike at the threshold moves few samples by an LSB or two.
+// so that a spike at the threshold moves few samples by an LSB.
 Setup narrow_setup(Bench& bench) {
   Setup setup = spread_setup(bench);
   const double bin = std::round((setup.carriers[3].offset_hz / 30e3 - 32.0) / 64.0) * 64.0 + 32.0;
@@ -640,29 +648,41 @@ std::vector<RegisterWrite> band_corner_writes(Scenario& scenario, const Setup& s
   return writes;
 }
 
-// The lowest spike height whose window, on the model alone, has D above zero.
-// The band of carrier 3 plays no part in D and F, so the replay keeps it wide.
+// The lowest spike height whose window, on the model alone, has D above zero
+// and F zero. F is zero whenever every difference of the window is at most
+// one LSB per component and the changed samples of each lane lie within
+// fewer than 16 consecutive beats, because the second transform stage then
+// rounds every value to zero. Whether the spike's pulse stays that short
+// depends on the weights of the window, so the heights are searched.
 int16_t find_spike(TestContext& context, const Setup& setup, uint64_t* injected,
                    uint64_t* band_total) {
   Bench& bench = context.bench;
   const double threshold =
       std::pow(10.0, (setup.rms_dbfs + setup.threshold_db) / 20.0) * 32768.0;
   const int16_t lowest = static_cast<int16_t>(std::floor(threshold));
-  for (int16_t height = lowest; height < lowest + 64; ++height) {
+  for (int16_t height = lowest; height < lowest + kSpikeHeights; ++height) {
     Scenario trial(context, setup);
     scale_for_spike(trial, height);
-    Replay replay(trial);
+    Replay replay(trial, band_corner_writes(trial, setup));
     std::vector<uint64_t> markers;
     for (int w = 0; w <= kSpikeWindow + 1; ++w) markers.push_back(w * kWindowBeats);
     replay.push_until((kSpikeWindow + 1) * kWindowBeats + 1, markers);
     replay.flush();
     const kcf::WindowRecord& record = replay.model().windows().at(kSpikeWindow + 1);
     if (record.injected == 0) continue;
+    if (record.band_total != 0) {
+      char text[120];
+      std::snprintf(text, sizeof text, "spike of %d LSB passed over: D %llu and F %llu", height,
+                    static_cast<unsigned long long>(record.injected),
+                    static_cast<unsigned long long>(record.band_total));
+      bench.note(text);
+      continue;
+    }
     *injected = record.injected;
     *band_total = record.band_total;
     return height;
   }
-  bench.fail("stimulus did not reach its case: no spike height gives injected energy");
+  bench.fail("stimulus did not reach its case: no spike height gives D above zero and F zero");
 }
 
 // A window with D above zero and F zero, and a carrier whose band holds no
@@ -880,10 +900,10 @@ void test_fair_drift(TestContext& context) {
   Bench& bench = context.bench;
   bench.reset();
   const kcf::Config& config = bench.config();
-  const int windows = 20;
+  const int windows = 22;
   const int fall = 4;        // A and B 10 dB down
   const int a_back = 12;     // A recovers
-  const int b_back = 16;     // B recovers
+  const int b_back = 18;     // B recovers
   const int in_use = 3;
   const int quiet_carrier = 3;
 

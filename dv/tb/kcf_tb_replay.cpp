@@ -16,18 +16,29 @@ constexpr uint64_t kBuildWait = 20000;
 constexpr uint64_t kReportDelay = 200;
 constexpr uint64_t kFlushExtra = 576;
 
+std::vector<RegisterWrite> scenario_programming(const Scenario& scenario) {
+  std::vector<RegisterWrite> writes = scenario.prototype_writes();
+  for (const RegisterWrite& write : scenario.table_writes(scenario.setup())) {
+    writes.push_back(write);
+  }
+  return writes;
+}
+
 }  // namespace
+
+Replay::Replay(Scenario& scenario, bool collect, bool double_model)
+    : Replay(scenario, scenario_programming(scenario), collect, double_model) {}
 
 // Same cycle plan as the bench: APB writes two cycles apart, and the first
 // pulse complete long before the stream starts
-Replay::Replay(Scenario& scenario, bool collect, bool double_model)
+Replay::Replay(Scenario& scenario, const std::vector<RegisterWrite>& programming, bool collect,
+               bool double_model)
     : scenario_(scenario), model_(scenario.bench().config()), collect_(collect) {
   model_.enable_double(double_model);
   cycle_ = kResetCycle;
   model_.reset(cycle_);
   cycle_ += 3;
-  apply(scenario_.prototype_writes());
-  apply(scenario_.table_writes(scenario_.setup()));
+  apply(programming);
   commit();
   idle(kBuildWait);
 }

@@ -114,6 +114,8 @@ class Scenario {
 class Replay {
  public:
   explicit Replay(Scenario& scenario, bool collect = false, bool double_model = false);
+  Replay(Scenario& scenario, const std::vector<RegisterWrite>& programming, bool collect = false,
+         bool double_model = false);
 
   kcf::Model& model() { return model_; }
   uint64_t cycle() const { return cycle_; }
