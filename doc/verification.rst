@@ -353,8 +353,8 @@ The latency test also ends any random sink stall before it checks exact
 latency after the input runs dry, because the specification gives exact
 latency only with ``m_axis_tready`` held high.
 
-The last sweep took 8 minutes 49 seconds on the shared build machine and
-passed 456 of its 460 runs. No run stopped on an output mismatch against the
+The sweep before the band estimate took 8 minutes 49 seconds on the shared
+build machine and passed 456 of its 460 runs. No run stopped on an output mismatch against the
 model, an assertion, a protocol or reset check, the time limit or a crash, so
 the sweep found no data corruption and no hang. The runs that took an
 extension are given in the table below.
@@ -371,8 +371,7 @@ burst_all       Small  3808, 3909              One further window
 window_enable   Large  3404                    Last commit held 256 cycles
 ==============  =====  ======================  ===================================
 
-That sweep was run before the band estimate replaced the split. In it the
-only failures were the fair_swap runs of the large build on seeds 3202,
+In that sweep the only failures were the fair_swap runs of the large build on seeds 3202,
 3505, 3707 and 4010. Each missed the EVM/budget spread target of 1.15 in one
 window after the swap, with spreads of 1.173, 1.164, 1.163 and 1.177. The
 output was bit-exact, and the model alone gave the same spreads
@@ -387,7 +386,8 @@ six failures were stimulus checks of fair_drift on seeds 3101, 3404, 3707 and
 3808 of the large build and of fair_corners on seed 3606 of the large build
 and seed 3202 of the small build. After the changes described in section
 Test conditions and open points, both tests pass on all ten seeds in both
-builds.
+builds, and a full sweep on the present RTL and testbench passed all 460 runs
+(``make sweep``).
 
 *******************
 PAPR residual study
