@@ -91,6 +91,7 @@ $(UNIT_DIRS:%=unit-%) $(DPD_UNIT_DIRS:%=unit-%): unit-%:
 include syn/synth.mk
 include syn/pnr.mk
 include dv/gate/gate.mk
+include dv/dpd/gate/gate.mk
 
 # -----------------------------------------------------------------------------
 # Formal proofs and coverage

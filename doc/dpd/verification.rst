@@ -491,3 +491,136 @@ Alignment phase residual             0.016 degree    0.009 degree
 Aligned-capture NMSE                 -44.05 dB       -44.04 dB
 Integer lag errors                   0               0
 ===================================  ==============  ==============
+
+*********************
+Gate-level simulation
+*********************
+
+The netlist that ``make synth-dpd`` writes is simulated in Icarus Verilog 13
+with the RVT cell models and ``empty.v`` of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. It holds the two macros of the
+CFR block, ``fakeram7_256x32`` (capture RAMs, table mirror) and
+``fakeregfile_128x64`` (integer delay line), so it uses the macro models of
+``dv/gate`` (Kohima-CFR Verification Plan, section Macro models). The runs have
+zero delay and check the logic of synthesis and the reset, not timing. They run
+by hand, outside CI, and each fails when its netlist, a cell model or a tool is
+missing, or when Icarus is older than release 13.
+
+Targets
+=======
+
+The targets are given in the table below. The netlists default to
+``build/syn-dpd-small/kcf_dpd_top.v`` (``GATE_DPD_NETLIST_SMALL``) and
+``build/syn-dpd/kcf_dpd_top.v`` (``GATE_DPD_NETLIST_LARGE``).
+
+==========================  ======================================================
+Target                      Run
+==========================  ======================================================
+``gate-dpd-x-small``        Reset from X on the small netlist
+``gate-dpd-x-large``        Reset from X on the large netlist
+``gate-dpd-sim-small``      ``gate_smoke`` on the small netlist
+``gate-dpd-sim-large``      ``gate_smoke`` on the large netlist
+``gate-dpd-sim-rtl-small``  ``gate_smoke`` on the small RTL, elaborated by Yosys
+``gate-dpd-sim-rtl-large``  ``gate_smoke`` on the large RTL, elaborated by Yosys
+==========================  ======================================================
+
+Icarus does not read the RTL, so the RTL targets have Yosys elaborate the file
+list with the behavioural RAM wrappers into plain Verilog. They check the
+testbench and its link without a netlist. Every target prints the wall time
+and peak memory of its compile and its run.
+
+Scenario
+========
+
+``gate-dpd-sim-*`` runs the C++ testbench of ``dv/dpd/tb`` against the netlist
+in ``vvp``. The testbench and the reference model are compiled with g++ against
+the port header of ``dv/dpd/gate/link`` in place of the one that Verilator
+writes. Each evaluation of the ports goes to ``vvp`` through two pipes, and
+``kcf_dpd_gate_sim_tb.sv`` applies the inputs, lets the netlist settle for one
+time unit and returns the outputs. The bench compares every output port with
+the model in every cycle, as in every RTL run. Every flop and macro word starts
+at X, and the run also fails on an X or Z after reset is first asserted on a
+control output (``s_axis_tready``, ``m_axis_tvalid``, ``s_orx_tready``,
+``pready``, ``pslverr``, ``irq``), on ``m_axis_tdata`` or ``m_axis_tuser``
+while ``m_axis_tvalid`` is high, or on ``prdata`` in any cycle.
+
+The scenario ``gate_smoke`` runs on seed 6501 with one OFDM carrier at
+-20 dBFS on the transmit input and its observation through a linear path of
+6.25 samples, -3 dB and 40 degrees. Its steps are given in the table below.
+
+====  ========================================================================
+Step  Action and check
+====  ========================================================================
+1     Reset, ID read, every interrupt unmasked
+2     Two branches written into the shadow bank, the tables of the other
+      branches written with zeros
+3     Swap and bypass off with beats in flight, then ``GATE_DPD_BEATS`` beats
+      (256), STATUS shows bank 1
+4     Capture of the input tap on the software trigger, 256 words of each
+      capture read and checked against the stimulus
+5     Alignment over lags 5 to 7 with write-back, under traffic. The result
+      is found and written back, and the settings then match the path within
+      1/32 sample, 0.05 dB and 0.5 degree
+6     Flush of every beat, STAT_SWAPS and STAT_CAPTURES
+====  ========================================================================
+
+The zeros of step 2 are needed in simulation only. A disabled branch takes a
+zero sample but still multiplies it by its table value, which reads X until
+the entry is written, and X times zero is X in the RTL and in the cell models.
+
+Step 4 reads words 16 k + (k mod 16) for k = 0 to 255, which reach every macro
+row of both RAMs and every value of the four low address bits. A full read
+would take 32,768 cycles. The alignment reads every word of both captures and
+its sums are exact, so a wrong word shows in its results.
+
+While the integer delay is 0, the register files of the delay line report a
+read and a write of one word on one edge. The delay line then bypasses the
+register file, so that read data is never used.
+
+Reset from X
+============
+
+``kcf_dpd_gate_x_tb.sv`` starts the netlist with every flop and macro word at
+X, holds every input idle with ``m_axis_tready`` high, asserts reset for 8
+cycles and then runs 200 cycles. The make target lists every ``DFFASRHQNx1``
+whose reset or set pin is not tied off. The test passes when the following
+rules hold:
+
+* Every listed flop holds the value of its reset or set pin before the first
+  clock edge after reset asserts and at every falling edge while it is
+  asserted. The first check comes before any edge, because a flop whose reset
+  is lost can load a known value from its D input.
+* While reset is asserted and until two rising edges after its release,
+  ``s_axis_tready``, ``m_axis_tvalid``, ``s_orx_tready``, ``pready`` and
+  ``irq`` are 0 and ``prdata`` is zero.
+* From the next cycle, every control output is 0 or 1, both stream ready
+  outputs are 1, ``m_axis_tvalid``, ``pready`` and ``irq`` are 0 and
+  ``prdata`` is zero.
+
+Two faults planted in a copy of the small netlist were caught. The reset pin
+of the output valid flop tied high breaks the first rule, and its D input
+moved to an unwritten table flop breaks the third.
+
+Results
+=======
+
+The runs in the table below used the netlist of ``make synth-dpd
+SYN_BUILD=small`` from the RTL of commit a8d50dd (350,238 cells, 17,165 flops
+with a reset, 41 ``fakeram7_256x32``, 8 ``fakeregfile_128x64``). The RTL runs
+read a later working tree, with the write-back change of commit 92ebb1e. The machine was shared with layout runs, so the wall
+times are longer than on an idle one.
+
+======================  ======  ======  ==================  ==================
+Target                  Result  Cycles  Compile             Run
+======================  ======  ======  ==================  ==================
+gate-dpd-x-small        Pass    210     35 s, 4.1 GB        1 min 22 s, 1.6 GB
+gate-dpd-sim-small      Pass    20,761  35 s, 4.0 GB        1 h 45 min, 1.6 GB
+gate-dpd-sim-rtl-small  Pass    20,761  45 s, 0.3 GB        6 min 15 s, 0.1 GB
+gate-dpd-sim-rtl-large  Pass    15,140  2 min 11 s, 0.6 GB  6 min 20 s, 0.2 GB
+======================  ======  ======  ==================  ==================
+
+On the small netlist, 16,029 output beats and 512 capture words matched the
+model, and the alignment gave lag 6, fraction 15/64, gain (35551, 29800) and
+metric 65508 in 10,870 cycles, as the model did. The settings written back
+differ from the path by -1/64 sample, 0.001 dB and 0.03 degree. The netlist ran
+at 2.6 to 4.4 cycles per second. The large netlist has not been simulated.
