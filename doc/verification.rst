@@ -1013,8 +1013,19 @@ rules below. The test passes when no sample breaks a rule.
 Results
 =======
 
-The runs below used the netlists written by ``make synth SYN_BUILD=small`` and
-``make synth`` from RTL commit ``91c512c392a67762aaf05c188d8b1aa5988e4e88``.
+The small netlist of ``make synth SYN_BUILD=small`` was made again from RTL
+commit 7e4d792, which carries the band estimate path, and ``make gate-x`` and
+``make gate-sim`` passed on it. That netlist has 493,749 cells, among them 52
+``fakeram7_256x32`` and 8 ``fakeregfile_128x64`` macros. ``gate-x`` took
+2 min 19 s. ``gate-sim`` checked 1,600 output beats bit-exact over 4,053
+cycles, with 8 peaks started in the first iteration and an error against the
+double-precision model of 86.6 dB below signal power, and took 29 min 11 s to
+run. The longer run comes from the flush of N + 576 beats. The large netlist
+has not been made again with that path.
+
+The earlier runs below used the netlists written by ``make synth
+SYN_BUILD=small`` and ``make synth`` from RTL commit
+``91c512c392a67762aaf05c188d8b1aa5988e4e88``.
 The small netlist has 449,099 cells, among them 52 ``fakeram7_256x32`` and 4
 ``fakeregfile_128x64`` macros, and the large one 1,049,514 cells with 104 and
 10 of them. Neither has another macro type. The tool was Icarus Verilog 13.0, and the testbench
