@@ -698,15 +698,27 @@ kcf_excess_rsqrt    kcf_excess  submodule  ee55851  12,199  1,590   41%   430.0 
 kcf_excess_front    kcf_excess  shell      ab725fe  21,758  2,737   43%   425.1     36.6     911.9     33.1     0         0
 kcf_detect_back     kcf_detect  shell      ab725fe  17,257  2,392   47%   508.9     81.5     1085.6    36.7     0         0
 kcf_alloc           kcf_alloc   whole      d3a13dd  5,866   803     46%   626.8     42.9     848.4     33.7     0         0
+kcf_synth           kcf_synth   whole      a8d50dd  25,420  5,844   41%   368.2     62.8     704.0     25.2     0         0
+kcf_excess_back     kcf_excess  shell      a8d50dd  19,922  2,840   41%   446.9     64.0     1207.0    37.5     0         0
+kcf_detect_guard    kcf_detect  submodule  7e4d792  29,798  3,960   44%   424.9     70.0     990.8     32.9     0         0
+kcf_fair_loop       kcf_fair    submodule  867fae8  39,611  4,496   44%   27.7      57.2     531.3     37.0     0         0
 ==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
 
 Every run in the table passes, with every net routed, no DRC violation and
-positive setup and hold slack at both corners. Every run in the table but
-``kcf_alloc`` used the earlier minimum input delay of 50 ps, which is stricter
-on input hold than the present constraints, so each result holds under them.
-``kcf_alloc`` ran with the present constraints. Commit ab725fe differs from
-91c512c only in the split of the weight loop, and the RTL of ``kcf_alloc`` is
-the same in commit d3a13dd as in ab725fe.
+positive setup and hold slack at both corners. The first eleven runs used the
+earlier minimum input delay of 50 ps, which is stricter on input hold than the
+present constraints, so each result holds under them. ``kcf_alloc``,
+``kcf_synth``, ``kcf_excess_back``, ``kcf_detect_guard`` and ``kcf_fair_loop``
+ran with the present constraints. Commit ab725fe differs from 91c512c only in
+the split of the weight loop, and the RTL of each unit of the last five runs
+is the same in its commit as in the present RTL. ``kcf_synth`` passed clock
+tree synthesis with the present constraints, where the earlier constraints had
+reached the flow's limit of hold buffers. The setup slack of
+``kcf_fair_loop`` at WC is the smallest of any run (27.7 ps), on a
+combinational path from the input port ``table_active`` to the output port
+``update_full``, which carries both the 500 ps input delay and the 500 ps
+output delay of the port constraints. In the block that path runs between
+registers of ``kcf_fair``.
 
 Open runs
 =========
@@ -718,27 +730,19 @@ WC corner.
 ===================  ========================================================================
 Run                  State
 ===================  ========================================================================
-kcf_synth            A run with the earlier minimum input delay stopped in clock tree
-                     synthesis, where hold repair found 1,498 endpoints, the worst at
-                     -253.5 ps on a reset pin, and reached the flow's limit of hold
-                     buffers (20% of the cells). With the present constraints, hold
-                     repair found 484 endpoints and inserted 387 buffers, and global
-                     routing ended with 312.1 ps of setup slack, but the run was killed
-                     by the machine running out of memory in detailed routing when a CI
-                     run was started beside it (commit d3a13dd, 24,500 cells from
-                     synthesis).
-kcf_regs             Stopped in the first iteration of detailed routing after 27 minutes,
-                     to give its memory to the other runs. After global routing: 26,487
-                     cells, setup slack 388.6 ps, hold slack 39.1 ps.
-kcf_detect_guard     Stopped in synthesis, to give its memory to a CI run. An earlier run
-                     was stopped in global placement.
-kcf_excess_back      Stopped in the first optimization iteration of detailed routing, to
-                     give its memory to a CI run. After global routing: 20,532 cells from
-                     synthesis, setup slack 395.8 ps, hold slack 39.7 ps (commit 884c587).
+kcf_regs             On the RTL of commit 7e4d792 (29,452 cells from synthesis), clock tree
+                     synthesis and global routing passed with 525.1 ps of setup slack and
+                     positive hold slack, and the run was killed by the machine running out
+                     of memory in the third iteration of detailed routing, when a gate-level
+                     compile was started beside two layout runs. Earlier runs on older RTL
+                     were stopped in detailed routing for the same reason.
 kcf_fair_shell       Not started.
-kcf_fair_loop        Not started.
 kcf_detect_front     Not started.
 kcf_detect_halfband  Not started.
+kcf_fair_band        No run files. The unit has 109,521 cells in its unit synthesis of the
+                     large build and needs runs of its FFT, fold and sum submodules and a
+                     shell.
+kcf_dpd_*            Run files for every DPD unit (section DPD layout runs), none started.
 ===================  ========================================================================
 
 The hold failures of the earlier ``kcf_alloc`` and ``kcf_synth`` runs were

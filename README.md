@@ -24,13 +24,17 @@ listed under Known issues. None of them is data corruption or a hang.
 
 ```text
  s_axis --> [slice] --> iteration 0 --> ... --> iteration n --> [slice] --> m_axis
-                          |   ^                   |   ^
-                          v   |                   v   |
-              +-----------------------------------------------+
-  s_pwr  -->  | kcf_ctrl: window control, kcf_synth, kcf_fair |
-              +-----------------------------------------------+
-                                   |
-  APB    <-->               kcf_regs (registers, statistics)
+               |          |   ^                   |   ^            |
+               |          v   |                   v   |            |
+               |  +-----------------------------------------------+ |
+  s_pwr  ----- | >| kcf_ctrl: window control, kcf_synth, kcf_fair | |
+               |  +-----------------------------------------------+ |
+               |                           ^                        |
+               +--> kcf_fair_tap (input delay, difference) <--------+
+                           |               |
+                           +--> kcf_fair_band (spectrum, band sums)
+
+  APB    <-->  kcf_regs (registers, carrier bands, statistics)
 
  iteration:  kcf_detect -> kcf_alloc -> kcf_excess -> kcf_cpg --+
                  |                                              v
@@ -58,8 +62,11 @@ listed under Known issues. None of them is data corruption or a hang.
   free bank, with the carrier table, the controls and the new bank taking
   effect together at a window start.
 - A per-window weight loop: the energy injected per window, measured as the
-  difference of the delay-matched input and the output, per-carrier EVM
-  estimates from it and the power sideband, a min-max controller on log weights
+  difference of the delay-matched input and the output, a short-time spectrum
+  of that difference (tapered 256-point blocks per lane, joined into 512 bins
+  in the large build) that gives each carrier's share of it by the carrier's
+  band, per-carrier EVM estimates from the share and the power sideband, a
+  min-max controller on log weights
   that keeps their mean, commit-time placement of changed or new carriers,
   and normalization to unit center gain.
 - APB4 registers with shadowed controls and carrier table, a prototype memory
@@ -129,10 +136,14 @@ gate-level targets need Icarus Verilog 13.
 | `make sweep` | 23 top-level tests on ten further seeds in both builds |
 | `make papr_study` | Causes of the PAPR residual, model alone |
 | `make evm_study`, `make evm_loop` | Per-carrier EVM estimators against the measured EVM, and the band estimate driving the weight loop, model alone |
+| `make evm_seeds` | fairness and fair_estimate on eight further seeds, both builds |
 | `make pnr-latency-<run>` | Clock insertion delay and clock-to-output of a routed layout run |
 | `make synth-dpd`, `make synth-dpd SYN_BUILD=small` | Yosys and OpenSTA on the whole DPD actuator, slow corner, before placement |
 | `make synth-unit-kcf_dpd_<unit>` | The same on one DPD unit |
 | `make dpd_loop_seeds` | DPD closed-loop and alignment tests on four held-out seeds, both builds |
+| `make gate-dpd-x-small`, `make gate-dpd-x-large` | The DPD netlist from unknown state in Icarus |
+| `make gate-dpd-sim-small`, `make gate-dpd-sim-large` | A shortened DPD smoke test (table swap, capture, alignment) on the netlist in Icarus, against the DPD model |
+| `make gate-dpd-sim-rtl-small`, `make gate-dpd-sim-rtl-large` | The same smoke test on the RTL elaborated by Yosys, which proves the link |
 
 ## Measured results
 
@@ -151,11 +162,13 @@ figures of `make papr_seeds` and `make sweep` come from further seeds.
 | Band-filling PAPR on 16 held-out seeds, mean of the runs without a drop, and runs without a drop | 7.09 dB, 16 of 16 | 7.22 dB, 13 of 16 | `make papr_seeds`, papr_full |
 | Output error against the double-precision model (at least 70 dB below signal) | 78.1 dB | 78.5 dB | `make test`, accuracy |
 | Correction error, whole input range (below 2^-15 of full scale) | 0.36 x 2^-15 | 0.36 x 2^-15 | `make test`, unit_excess |
-| Largest over smallest EVM/budget after 16 windows, four carriers over 10 dB and budgets over 2:1 (at most 1.15) | 1.094 | 1.051 | `make test`, fairness |
-| Same ratio in every window after a swap that moves a carrier and changes a budget (at most 1.15) | 1.072 to 1.146 | 1.041 to 1.102 | `make test`, fair_swap |
-| Same, worst window of each of ten further seeds | 1.163 to 1.177 on 4 seeds (known issue) | at most 1.126 | `make sweep`, fair_swap |
-| EVM estimate against the measured EVM, four carriers over 10 dB and budgets over 2:1 (within 0.5 dB) | 0.96 dB | 0.56 dB | `make test`, fairness (known issue) |
-| EVM estimate against the measured EVM, band-filling set, single 60 MHz and 20 MHz carriers, windows after a swap (within 0.5 dB) | 0.30 dB | 0.20 dB | `make test`, fair_estimate |
+| Largest over smallest EVM/budget after 16 windows, four carriers over 10 dB and budgets over 2:1 (at most 1.15) | 1.008 | 1.011 | `make test`, fairness |
+| Same ratio in every window after a swap that moves a carrier and changes a budget (at most 1.15) | 1.027 to 1.081 | 1.026 to 1.059 | `make test`, fair_swap |
+| Same, worst window after the swap on each of ten further seeds | 1.056 to 1.114 | 1.038 to 1.079 | `make sweep SWEEP_TESTS=fair_swap` |
+| EVM estimate against the measured EVM, four carriers over 10 dB and budgets over 2:1 (within 0.5 dB) | 0.11 dB | 0.15 dB | `make test`, fairness |
+| Same, eight further seeds | 0.20 dB | 0.20 dB | `make evm_seeds`, fairness |
+| EVM estimate against the measured EVM, band-filling set, single 60 MHz and 20 MHz carriers, windows after a swap (within 0.5 dB) | 0.10 dB | 0.10 dB | `make test`, fair_estimate |
+| Same, eight further seeds | 0.16 dB | 0.18 dB | `make evm_seeds`, fair_estimate |
 | Pulse center after every swap (1.0 within one LSB) | exactly 1.0 | exactly 1.0 | `make test`, fair_corners, fairness |
 | Latency never changes, under backpressure, swaps and resets | every test | every test | `make test`, latency, latency_all |
 | No pulse mixes two banks | every test, and proved for the generators | every test, and proved for the generators | `make test`, swap_in_flight; `make formal` |
@@ -176,21 +189,25 @@ delay.
 | Run | Cells | Area | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Large build, whole block | 1,049,514 | 179,219 um2 | +366.1 ps | `make synth` |
-| Small build, whole block | 449,099 | 80,494 um2 | +412.4 ps | `make synth SYN_BUILD=small` |
+| Small build, whole block | 493,749 | 87,702 um2 | +344.9 ps | `make synth SYN_BUILD=small` |
 | kcf_detect, large | 123,534 | 17,238 um2 | +334.2 ps | `make synth-unit-kcf_detect` |
 | kcf_alloc, large | 4,704 | 707 um2 | +738.9 ps | `make synth-unit-kcf_alloc` |
 | kcf_excess, large | 62,613 | 8,339 um2 | +553.3 ps | `make synth-unit-kcf_excess` |
 | kcf_cpg, large | 121,206 | 26,777 um2 | +492.4 ps | `make synth-unit-kcf_cpg` |
 | kcf_cancel, large | 4,157 | 1,183 um2 | +775.2 ps | `make synth-unit-kcf_cancel` |
-| kcf_ctrl, large | 75,148 | 12,515 um2 | +121.5 ps | `make synth-unit-kcf_ctrl` |
-| kcf_regs, large | 19,243 | 2,659 um2 | +579.1 ps | `make synth-unit-kcf_regs` |
-| kcf_ctrl, large, ripple-carry adders | 74,042 | 12,374 um2 | +59.9 ps | `make synth-unit-kcf_ctrl SYN_CARRY=ripple` |
+| kcf_ctrl, large | 63,119 | 10,978 um2 | +89.3 ps | `make synth-unit-kcf_ctrl` |
+| kcf_regs, large | 25,327 | 3,361 um2 | +540.7 ps | `make synth-unit-kcf_regs` |
+| kcf_fair_band, large | 109,521 | 16,978 um2 | +497.8 ps | `make synth-unit-kcf_fair_band` |
+| kcf_fair_band, small | 51,427 | 8,056 um2 | +529.8 ps | `make synth-unit-kcf_fair_band SYN_BUILD=small` |
 
-Both builds were synthesized whole from the RTL of commit 91c512c, which
-differs from this one only in the split of the weight loop into two modules
-with the same registers (matched by eqy in both builds). Every path meets the
-clock with no failing endpoint, and the worst stage of both builds is the
-product of a correction coefficient and a pulse tap in the generators.
+The small build was synthesized whole from the RTL of this commit. The large
+build was synthesized whole from the RTL of commit 91c512c, before the band
+estimate path (kcf_fair_band, about 110,000 cells in its unit run) was added
+and the split of the injected energy by w^2 E was removed, so its figures
+do not include that path. The units kcf_ctrl, kcf_regs and kcf_fair_band were
+synthesized from the RTL of this commit, and the other unit rows come from
+earlier commits whose RTL of that unit is the same. Every path meets the clock
+with no failing endpoint.
 
 The block is laid out unit by unit with the OpenROAD flow (`make pnr`), from
 one config and one SDC, at corners WC and BC. A unit over 40,000 cells is laid
@@ -214,17 +231,25 @@ printed by `make pnr-report`, with slack in ps.
 | kcf_excess_front | kcf_excess | shell | 21,758 | 2,737 um2 | 43% | 425.1 | 36.6 | 911.9 | 33.1 | 0 |
 | kcf_detect_back | kcf_detect | shell | 17,257 | 2,392 um2 | 47% | 508.9 | 81.5 | 1085.6 | 36.7 | 0 |
 | kcf_alloc | kcf_alloc | whole | 5,866 | 803 um2 | 46% | 626.8 | 42.9 | 848.4 | 33.7 | 0 |
+| kcf_synth | kcf_synth | whole | 25,420 | 5,844 um2 | 41% | 368.2 | 62.8 | 704.0 | 25.2 | 0 |
+| kcf_excess_back | kcf_excess | shell | 19,922 | 2,840 um2 | 41% | 446.9 | 64.0 | 1207.0 | 37.5 | 0 |
+| kcf_detect_guard | kcf_detect | submodule | 29,798 | 3,960 um2 | 44% | 424.9 | 70.0 | 990.8 | 32.9 | 0 |
+| kcf_fair_loop | kcf_fair | submodule | 39,611 | 4,496 um2 | 44% | 27.7 | 57.2 | 531.3 | 37.0 | 0 |
 
-The first nine runs read RTL identical to commit 91c512c, and kcf_excess_front
-and kcf_detect_back read commit ab725fe, whose RTL differs from it only in the
-split of the weight loop. These eleven runs used the earlier minimum input
-delay of 50 ps, which is stricter on input hold than the constraints of this
-commit (Kohima-CFR Synthesis, Timing and Layout, section Constraints), so each
-result holds under them. kcf_alloc read commit d3a13dd with the present
-constraints, and its RTL is that of this commit. Every run in the table passes, with every net
-routed, no DRC violation and positive setup and hold slack at both corners.
-The runs that did not finish are listed under Known issues, so `make pnr` as a
-whole has not passed.
+The first nine runs read RTL identical to commit 91c512c in logic, and
+kcf_excess_front and kcf_detect_back read commit ab725fe, whose RTL differs
+from it only in the split of the weight loop. These eleven runs used the
+earlier minimum input delay of 50 ps, which is stricter on input hold than the
+present constraints (Kohima-CFR Synthesis, Timing and Layout, section
+Constraints), so each result holds under them. The other runs used the present
+constraints: kcf_alloc read commit d3a13dd, kcf_synth and kcf_excess_back read
+commit a8d50dd, kcf_detect_guard read commit 7e4d792 and kcf_fair_loop commit
+867fae8, and the RTL of each of these units is that of this commit. Since its
+run, kcf_fair_tap has gained the difference output of the band estimate, which
+adds two flops and exposes the registered differences as a port. Every run in the table passes, with every
+net routed, no DRC violation and positive setup and hold slack at both
+corners. The runs that did not finish are listed under Known issues, so
+`make pnr` as a whole has not passed.
 
 Verification figures, each from the make target named:
 
@@ -232,16 +257,16 @@ Verification figures, each from the make target named:
 |---|---|---|
 | Lint, Verilator -Wall and slang, both builds | no warning, every waiver with a reason | `make lint` |
 | Elaboration in Yosys, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Model tests | 86 cases pass, among them the cases that the design review cites | `make test` |
-| Top-level tests, both builds | 31 tests per build: 30 pass in the large build and 28 in the small, with 1 and 3 known failures | `make test` |
-| Unit tests (detection, correction, control cluster, weight loop) | all pass in both builds | `make test` |
-| Seed sweep, 23 tests on ten further seeds, both builds | 456 of 460 runs pass, the 4 others are the fair_swap spread misses of the large build, with no mismatch, assertion or hang | `make sweep` |
-| Line and branch coverage, merged over both builds | 99.3% of lines, 98.9% of branches, every cover point of the test plan hit | `make coverage` |
+| Model tests | 96 cases pass, among them the cases that the design review cites | `make test` |
+| Top-level tests, both builds | 31 tests per build: all 31 pass in the large build, and 29 pass in the small with 2 known failures | `make test` |
+| Unit tests (detection, correction, control cluster, weight loop, band FFT, band sums) | all pass in both builds | `make test` |
+| Seed sweep, 23 tests on ten further seeds, both builds | 460 of 460 runs pass | `make sweep` |
+| Line and branch coverage, merged over both builds | 99.3% of lines, 98.8% of branches, every cover point of the test plan hit | `make coverage` |
 | Formal proofs of allocation (first and later iteration) and generator ownership, both builds | 6 proofs complete by k-induction (unbounded), 4 cover runs reach every cover | `make formal` |
-| Planted faults | 28 of 28 active rows killed, 1 proved equivalent, 1 waived | `make mutants`, `make mutants-eqy` |
-| Netlist of the small build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c | `make gate-x` |
-| Netlist of the large build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c | `make gate-x-large` |
-| Top-level test on the netlist of the small build | smoke_short passes, with 1,040 output beats bit-exact with the reference model over 3,493 cycles, on the netlist of commit 91c512c | `make gate-sim` |
+| Planted faults (rows 1 to 38 and 55 to 59 of the mutant table) | 32 of 32 active rows killed, 1 proved equivalent by eqy with SymbiYosys in both builds, 1 waived | `make mutants`, `make mutants-eqy` |
+| Netlist of the small build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 7e4d792, whose CFR RTL is that of this commit | `make gate-x` |
+| Netlist of the large build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c, before the band estimate path | `make gate-x-large` |
+| Top-level test on the netlist of the small build | smoke_short passes, with 1,600 output beats bit-exact with the reference model over 4,053 cycles, on the netlist of commit 7e4d792, whose CFR RTL is that of this commit | `make gate-sim` |
 
 ## DPD actuator
 
@@ -298,7 +323,8 @@ Kohima DPD Actuator Interface Specification.
 - Alignment over up to 512 lags on a 1024-sample segment with four complex
   multipliers, full-length sums at the peak and its neighbours, a lag to
   1/64 sample, the complex gain and a normalized peak metric, and an optional
-  write-back that composes the residuals with the settings.
+  write-back that composes the residuals with the settings that the capture
+  used.
 - APB4 registers with the shadow bank's settings and tables, capture and
   alignment settings and results, a window onto both captures, statistics
   and a maskable interrupt.
@@ -344,16 +370,21 @@ seeds are fixed, and the held-out seeds of `make dpd_loop_seeds` (7101, 7202,
 | Alignment run time for 512 lags | 136,286 cycles (0.277 ms) | 140,776 cycles (0.286 ms) | `make dpd_test`, align_run_time |
 
 Synthesis in ASAP7 (RVT, slow corner, before placement, 2.034 ns) gives the
-figures of the table below, each on the RTL of this commit.
+figures of the table below. The whole-block runs read RTL commit a8d50dd,
+before the tables and products were split into per-branch modules and before
+the write-back took the capture's own settings. The large rows of kcf_dpd_lut,
+kcf_dpd_act and kcf_dpd_obs read the RTL of this commit, and the other unit
+rows the RTL of commit a8d50dd, whose kcf_dpd_env, kcf_dpd_align and
+kcf_dpd_regs are those of this commit.
 
 | Run | Cells | Area | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Large build, whole DPD | 668,142 | 112,094 um2 | +526.8 ps | `make synth-dpd` |
 | Small build, whole DPD | 350,238 | 67,419 um2 | +568.1 ps | `make synth-dpd SYN_BUILD=small` |
 | kcf_dpd_env, large / small | 14,570 / 7,446 | 1,922 / 932 um2 | +481.2 / +472.9 ps | `make synth-unit-kcf_dpd_env` |
-| kcf_dpd_lut, large / small | 353,268 / 185,413 | 58,452 / 32,462 um2 | +687.2 / +761.2 ps | `make synth-unit-kcf_dpd_lut` |
-| kcf_dpd_act, large / small | 175,958 / 60,187 | 23,145 / 7,936 um2 | +546.4 / +609.1 ps | `make synth-unit-kcf_dpd_act` |
-| kcf_dpd_obs, large / small | 65,435 / 35,449 | 20,657 / 17,796 um2 | +436.2 / +507.9 ps | `make synth-unit-kcf_dpd_obs` |
+| kcf_dpd_lut, large / small | 352,555 / 185,413 | 58,415 / 32,462 um2 | +725.4 / +761.2 ps | `make synth-unit-kcf_dpd_lut` |
+| kcf_dpd_act, large / small | 175,802 / 60,187 | 23,125 / 7,936 um2 | +558.7 / +609.1 ps | `make synth-unit-kcf_dpd_act` |
+| kcf_dpd_obs, large / small | 65,449 / 35,449 | 20,655 / 17,796 um2 | +485.8 / +507.9 ps | `make synth-unit-kcf_dpd_obs` |
 | kcf_dpd_align, large / small | 54,747 / 59,766 | 7,295 / 7,962 um2 | +509.3 / +513.5 ps | `make synth-unit-kcf_dpd_align` |
 | kcf_dpd_regs, large / small | 2,480 / 2,337 | 355 / 340 um2 | +659.4 / +667.3 ps | `make synth-unit-kcf_dpd_regs` |
 
@@ -362,11 +393,13 @@ Verification of the DPD block, each from the make target named:
 | Check | Result | Make target |
 |---|---|---|
 | Lint and elaboration, both builds | no warning, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| Model tests | 39 cases pass | `make test` (`dpd_model_check`) |
+| Model tests | 41 cases pass | `make test` (`dpd_model_check`) |
 | Unit tests (amplitude, tables and interpolation, products and sum, capture, alignment) | all pass in both builds | `make test` (`unit`) |
-| Top-level tests, both builds | 35 tests in the large build and 34 in the small pass, none known to fail | `make dpd_test` |
-| Formal proof of the bank rule on the table unit (no output mixes two banks, no shadow write reaches a bank in use), 1 and 2 lanes | 2 proofs complete by k-induction (unbounded), 1 cover run | `make dpd_formal` |
+| Top-level tests, both builds | 38 tests in the large build and 37 in the small pass, none known to fail | `make dpd_test` |
+| Formal proof of the bank rule on the table unit and its branches (no output mixes two banks, no shadow write reaches a bank in use), 1 and 2 lanes | 2 proofs complete by k-induction (unbounded), 1 cover run | `make dpd_formal` |
 | Line and branch coverage of the DPD RTL, merged over both builds | 99.2% of lines, 98.3% of branches, 8 waivers each with a reason | `make dpd-coverage` |
+| DPD netlist of the small build from unknown state in Icarus | all 17,165 flops with a reset known in reset, every control output known for 200 cycles after it, on the netlist of commit a8d50dd | `make gate-dpd-x-small` |
+| Shortened DPD smoke test on the netlist of the small build | gate_smoke passes: a table swap, one capture and one alignment with write-back, 16,029 output beats bit-exact with the model over 20,761 cycles (1 h 45 min), netlist of commit a8d50dd | `make gate-dpd-sim-small` |
 | Planted faults in the DPD units (rows 39 to 54 of the mutant table) | 11 of 11 active rows killed, 4 proved equivalent by eqy, 1 waived (the table's second) | `make mutants`, `make mutants-eqy` |
 
 ## Known issues
@@ -380,18 +413,13 @@ the model, an assertion or a stop.
 
 | Item | Reason |
 |---|---|
-| EVM estimate with carriers of unequal power | In the four-carrier set of the fairness test the estimate lies 0.96 dB (large) and 0.56 dB (small) from the measured EVM, against 0.5 dB, because the split of the injected energy by w^2 E does not follow where the clipping noise lands on carriers of unequal power. Three definitions of the estimate were tried. fair_estimate meets the target. A fourth, the share of the injected difference that lands in each carrier's band by a 256-point short-time spectrum, was chosen on the model (within 0.30 dB on the test seeds and 0.27 dB on held-out seeds, `make evm_study`) and its plan was reviewed (Design Review, section Band estimate of the EVM), but it is not yet built in the RTL. |
 | PAPR of the small build on mixed widths and at the band edges | With channels of 20 to 100 MHz across the band the 1e-4 point is 7.38 dB with one dropped peak, and with two channels at the band edges 7.48 dB, against 7.3 dB. A double-precision run with the exact peak height still gave 7.32 dB for the edge pair, so two iterations of six generators with 2x detection do not reach these sets. The large build meets both. |
 | Dropped peaks in the small build | The no-drop condition holds on the test seeds of papr and papr_full, but on the 16 held-out seeds of `make papr_seeds` 3 band-filling runs, 3 mixed-width runs and 1 band-edge run drop a peak, because the small build has six generators per iteration and a guard of 64. |
-| Fairness spread after a swap on further seeds | On 4 of the 10 seeds of `make sweep` the large build reaches an EVM/budget spread of 1.163 to 1.177 in one window after the swap in fair_swap, against 1.15. The model alone gives the same figures, so the weight loop, not the RTL, misses the target there. The small build stays within 1.126. With the band estimate of the item above driving the controller, the model alone gives at most 1.114 (large) and 1.079 (small) on these seeds (`make evm_loop`), but that estimator is not yet built in the RTL. |
-| Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output and splits it by w_k^2 E_k. For pulses that do not overlap this is the same sum, and it also counts overlapping pulses and output saturation. It was chosen because it is the only one of three definitions that gets the total right (Design Review, section Injected-energy estimate). |
+| Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output, which also counts overlapping pulses and output saturation, and shares it among the carriers by the power spectrum of that difference in each carrier's band, because the share w_k^2 E_k does not follow where the clipping noise lands on carriers of unequal power (Kohima-CFR Verification Plan, section EVM estimate study). Each prototype slot therefore carries the occupied width of its carrier (SLOT_WIDTH). The choice is described in the Design Review, sections Injected-energy estimate and Band estimate of the EVM. |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
-| Layout of kcf_synth | With the minimum input delay that counts the launching clock, the run passes clock tree synthesis (387 hold buffers for 484 endpoints, where the earlier constraints reached the flow's limit) and global routing with 312.1 ps of setup slack at WC, but it was killed by the machine running out of memory in the first optimization iteration of detailed routing, when a CI run was started beside it. This was the second attempt at this run. kcf_alloc passes with the same constraints. |
-| Layout runs not finished | kcf_regs was stopped in detailed routing to give its memory to other runs (26,487 cells, 388.6 ps setup and 39.1 ps hold slack after global routing). kcf_excess_back was stopped in detailed routing to give its memory to a CI run (20,532 cells from synthesis, 395.8 ps setup and 39.7 ps hold slack after global routing), kcf_detect_guard was stopped in synthesis for the same reason, and kcf_fair_shell, kcf_fair_loop, kcf_detect_front and kcf_detect_halfband have not been started. So kcf_detect, kcf_excess, kcf_fair and kcf_regs have not been laid out in full. Runs go two at a time, because a run of 20,000 cells takes up to a third of the machine's memory in detailed routing and about two hours. |
-| Layout coverage | The three narrower multipliers of kcf_excess, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
-| Gate-level simulation | One shortened smoke test (smoke_short, 3,493 cycles) and the reset checks ran on the netlists. No other test, and no simulation with back-annotated delays, ran on a netlist. |
-| Strength of one CFR equivalence proof | Row 17 of the mutant table is proved equivalent with eqy's sat strategy. That strategy passed a deliberately non-equivalent copy of DPD row 40, which the sby strategy caught, so the DPD rows use sby. Row 17 has not yet been proved again with sby. |
+| Layout runs not finished | kcf_regs, on the RTL of this commit (29,452 cells from synthesis), passed clock tree synthesis and global routing with 525.1 ps of setup slack and positive hold slack, but was killed in the third iteration of detailed routing when the machine ran out of memory, because a gate-level compile was started beside two layout runs. kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair, kcf_regs and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 30,000 cells takes up to 10 GB in detailed routing. |
+| Layout coverage | The three narrower multipliers of kcf_excess, kcf_fair_band, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
+| Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and one shortened smoke test (gate_smoke) and the reset check on the small DPD netlist. The large CFR netlist was last checked before the band estimate path, and the large DPD netlist has not been simulated, because each run needs about 8 to 13 GB and two to three hours beside the layout runs. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
 | DPD planted faults run before their table was committed | The first run of DPD rows 39 to 54 started about 14 minutes before the drawn rows were committed. The committed rows are those of the draw without change. |
-| DPD layout and gate level | No DPD unit has been laid out, and no DPD netlist has been simulated. kcf_dpd_lut holds its tables in flops as the architecture gives them (353,268 cells in the large build), and kcf_dpd_act has 175,958 cells, so both need splitting for layout. |
+| DPD layout | kcf_dpd_lut and kcf_dpd_act are split into one module per branch (kcf_dpd_lut_branch, kcf_dpd_act_branch), and every DPD unit has layout runs of 2,518 to 32,253 cells from the flow's synthesis (make pnr, runs kcf_dpd_*), but no DPD run has been laid out yet, because the layout slots went to the CFR runs. Whether placement accepts the escaped port names of the DPD shell runs is untested. |
 | DPD alignment phase for carriers far from the centre | The write-back moves the delay in steps of 1/64 sample, so up to 1/128 sample remains after it. For a carrier centred beyond about 87 MHz from the centre of the small build's band, that leaves more than 0.5 degree of phase. The alignment tests use centred carriers. |
-| DPD capture settings changed before an alignment | A capture keeps the settings of its arm command, but a write-back composes the residuals with the settings as they stand, and the registers accept new capture settings once a capture has completed. A write of CAP_DELAY or CAP_GAIN between a capture and its alignment therefore makes the write-back compose with settings that the capture did not use. The Kohima DPD Actuator Alignment document tells software to align without write-back in that case. |
