@@ -604,9 +604,10 @@ moved to an unwritten table flop breaks the third.
 Results
 =======
 
-The runs in the table below used the netlist of ``make synth-dpd
-SYN_BUILD=small`` from the RTL of commit a8d50dd (350,238 cells, 17,165 flops
-with a reset, 41 ``fakeram7_256x32``, 8 ``fakeregfile_128x64``). The RTL runs
+The runs in the table below used the netlists of ``make synth-dpd
+SYN_BUILD=small`` and ``make synth-dpd`` from the RTL of commit a8d50dd. The
+small one has 350,238 cells, 17,165 flops with a reset, 41 ``fakeram7_256x32``
+and 8 ``fakeregfile_128x64``. The RTL runs
 read a later working tree, with the write-back change of commit 92ebb1e. The machine was shared with layout runs, so the wall
 times are longer than on an idle one.
 
@@ -614,6 +615,7 @@ times are longer than on an idle one.
 Target                  Result  Cycles  Compile             Run
 ======================  ======  ======  ==================  ==================
 gate-dpd-x-small        Pass    210     35 s, 4.1 GB        1 min 22 s, 1.6 GB
+gate-dpd-x-large        Pass    210     55 s, 7.9 GB        2 min 56 s, 3.0 GB
 gate-dpd-sim-small      Pass    20,761  35 s, 4.0 GB        1 h 45 min, 1.6 GB
 gate-dpd-sim-rtl-small  Pass    20,761  45 s, 0.3 GB        6 min 15 s, 0.1 GB
 gate-dpd-sim-rtl-large  Pass    15,140  2 min 11 s, 0.6 GB  6 min 20 s, 0.2 GB
@@ -623,4 +625,6 @@ On the small netlist, 16,029 output beats and 512 capture words matched the
 model, and the alignment gave lag 6, fraction 15/64, gain (35551, 29800) and
 metric 65508 in 10,870 cycles, as the model did. The settings written back
 differ from the path by -1/64 sample, 0.001 dB and 0.03 degree. The netlist ran
-at 2.6 to 4.4 cycles per second. The large netlist has not been simulated.
+at 2.6 to 4.4 cycles per second. The reset check of the large netlist
+(668,142 cells, 31,102 flops with a reset, from the same commit) passed, and
+``gate_smoke`` has not run on it, because it would take two to three hours.

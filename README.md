@@ -399,6 +399,7 @@ Verification of the DPD block, each from the make target named:
 | Formal proof of the bank rule on the table unit and its branches (no output mixes two banks, no shadow write reaches a bank in use), 1 and 2 lanes | 2 proofs complete by k-induction (unbounded), 1 cover run | `make dpd_formal` |
 | Line and branch coverage of the DPD RTL, merged over both builds | 99.2% of lines, 98.3% of branches, 8 waivers each with a reason | `make dpd-coverage` |
 | DPD netlist of the small build from unknown state in Icarus | all 17,165 flops with a reset known in reset, every control output known for 200 cycles after it, on the netlist of commit a8d50dd | `make gate-dpd-x-small` |
+| DPD netlist of the large build from unknown state in Icarus | all 31,102 flops with a reset known in reset, every control output known for 200 cycles after it, on the netlist of commit a8d50dd | `make gate-dpd-x-large` |
 | Shortened DPD smoke test on the netlist of the small build | gate_smoke passes: a table swap, one capture and one alignment with write-back, 16,029 output beats bit-exact with the model over 20,761 cycles (1 h 45 min), netlist of commit a8d50dd | `make gate-dpd-sim-small` |
 | Planted faults in the DPD units (rows 39 to 54 of the mutant table) | 11 of 11 active rows killed, 4 proved equivalent by eqy, 1 waived (the table's second) | `make mutants`, `make mutants-eqy` |
 
@@ -420,7 +421,7 @@ the model, an assertion or a stop.
 | Whole-block synthesis of the large build | `make synth` of the large build was last run on commit 91c512c, before the band estimate path, and takes about two hours and 5 GB, which did not fit beside the layout runs. The small build was synthesized whole with the path and meets the clock with 344.9 ps, and kcf_fair_band of the large build meets it alone with 497.8 ps (`make synth-unit-kcf_fair_band`). |
 | Layout runs not finished | kcf_regs, on the RTL of this commit (29,452 cells from synthesis), passed clock tree synthesis and global routing with 525.1 ps of setup slack and positive hold slack, but was killed in the third iteration of detailed routing when the machine ran out of memory, because a gate-level compile was started beside two layout runs. kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair, kcf_regs and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 30,000 cells takes up to 10 GB in detailed routing. |
 | Layout coverage | The three narrower multipliers of kcf_excess, kcf_fair_band, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
-| Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and one shortened smoke test (gate_smoke) and the reset check on the small DPD netlist. The large CFR netlist was last checked before the band estimate path, and the large DPD netlist has not been simulated, because each run needs about 8 to 13 GB and two to three hours beside the layout runs. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
+| Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and on the DPD netlists the reset checks of both builds and one shortened smoke test (gate_smoke) on the small build. The large CFR netlist was last checked before the band estimate path, and gate_smoke has not run on the large DPD netlist, because it needs two to three hours at about 1.5 to 2 cycles per second. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
 | DPD planted faults run before their table was committed | The first run of DPD rows 39 to 54 started about 14 minutes before the drawn rows were committed. The committed rows are those of the draw without change. |
 | DPD layout | kcf_dpd_lut and kcf_dpd_act are split into one module per branch (kcf_dpd_lut_branch, kcf_dpd_act_branch), and every DPD unit has layout runs of 2,518 to 32,253 cells from the flow's synthesis (make pnr, runs kcf_dpd_*), but no DPD run has been laid out yet, because the layout slots went to the CFR runs. Whether placement accepts the escaped port names of the DPD shell runs is untested. |
 | DPD alignment phase for carriers far from the centre | The write-back moves the delay in steps of 1/64 sample, so up to 1/128 sample remains after it. For a carrier centred beyond about 87 MHz from the centre of the small build's band, that leaves more than 0.5 degree of phase. The alignment tests use centred carriers. |
