@@ -702,15 +702,19 @@ kcf_synth           kcf_synth   whole      a8d50dd  25,420  5,844   41%   368.2 
 kcf_excess_back     kcf_excess  shell      a8d50dd  19,922  2,840   41%   446.9     64.0     1207.0    37.5     0         0
 kcf_detect_guard    kcf_detect  submodule  7e4d792  29,798  3,960   44%   424.9     70.0     990.8     32.9     0         0
 kcf_fair_loop       kcf_fair    submodule  867fae8  39,611  4,496   44%   27.7      57.2     531.3     37.0     0         0
+kcf_regs            kcf_regs    whole      7e4d792  34,082  4,140   44%   531.9     67.6     804.5     36.2     0         0
 ==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
 
 Every run in the table passes, with every net routed, no DRC violation and
 positive setup and hold slack at both corners. The first eleven runs used the
 earlier minimum input delay of 50 ps, which is stricter on input hold than the
 present constraints, so each result holds under them. ``kcf_alloc``,
-``kcf_synth``, ``kcf_excess_back``, ``kcf_detect_guard`` and ``kcf_fair_loop``
-ran with the present constraints. Commit ab725fe differs from 91c512c only in
-the split of the weight loop, and the RTL of each unit of the last five runs
+``kcf_synth``, ``kcf_excess_back``, ``kcf_detect_guard``, ``kcf_fair_loop`` and
+``kcf_regs`` ran with the present constraints. The ``kcf_regs`` run was killed
+by the machine running out of memory in detailed routing once, when a
+gate-level compile was started beside two runs, and was continued from its
+global routing result. Commit ab725fe differs from 91c512c only in
+the split of the weight loop, and the RTL of each unit of the last six runs
 is the same in its commit as in the present RTL. ``kcf_synth`` passed clock
 tree synthesis with the present constraints, where the earlier constraints had
 reached the flow's limit of hold buffers. The setup slack of
@@ -730,12 +734,6 @@ WC corner.
 ===================  ========================================================================
 Run                  State
 ===================  ========================================================================
-kcf_regs             On the RTL of commit 7e4d792 (29,452 cells from synthesis), clock tree
-                     synthesis and global routing passed with 525.1 ps of setup slack and
-                     positive hold slack, and the run was killed by the machine running out
-                     of memory in the third iteration of detailed routing, when a gate-level
-                     compile was started beside two layout runs. Earlier runs on older RTL
-                     were stopped in detailed routing for the same reason.
 kcf_fair_shell       Not started.
 kcf_detect_front     Not started.
 kcf_detect_halfband  Not started.

@@ -235,6 +235,7 @@ printed by `make pnr-report`, with slack in ps.
 | kcf_excess_back | kcf_excess | shell | 19,922 | 2,840 um2 | 41% | 446.9 | 64.0 | 1207.0 | 37.5 | 0 |
 | kcf_detect_guard | kcf_detect | submodule | 29,798 | 3,960 um2 | 44% | 424.9 | 70.0 | 990.8 | 32.9 | 0 |
 | kcf_fair_loop | kcf_fair | submodule | 39,611 | 4,496 um2 | 44% | 27.7 | 57.2 | 531.3 | 37.0 | 0 |
+| kcf_regs | kcf_regs | whole | 34,082 | 4,140 um2 | 44% | 531.9 | 67.6 | 804.5 | 36.2 | 0 |
 
 The first nine runs read RTL identical to commit 91c512c in logic, and
 kcf_excess_front and kcf_detect_back read commit ab725fe, whose RTL differs
@@ -243,7 +244,7 @@ earlier minimum input delay of 50 ps, which is stricter on input hold than the
 present constraints (Kohima-CFR Synthesis, Timing and Layout, section
 Constraints), so each result holds under them. The other runs used the present
 constraints: kcf_alloc read commit d3a13dd, kcf_synth and kcf_excess_back read
-commit a8d50dd, kcf_detect_guard read commit 7e4d792 and kcf_fair_loop commit
+commit a8d50dd, kcf_detect_guard and kcf_regs read commit 7e4d792 and kcf_fair_loop commit
 867fae8, and the RTL of each of these units is that of this commit. Since its
 run, kcf_fair_tap has gained the difference output of the band estimate, which
 adds two flops and exposes the registered differences as a port. Every run in the table passes, with every
@@ -419,7 +420,7 @@ the model, an assertion or a stop.
 | Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output, which also counts overlapping pulses and output saturation, and shares it among the carriers by the power spectrum of that difference in each carrier's band, because the share w_k^2 E_k does not follow where the clipping noise lands on carriers of unequal power (Kohima-CFR Verification Plan, section EVM estimate study). Each prototype slot therefore carries the occupied width of its carrier (SLOT_WIDTH). The choice is described in the Design Review, sections Injected-energy estimate and Band estimate of the EVM. |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
 | Whole-block synthesis of the large build | `make synth` of the large build was last run on commit 91c512c, before the band estimate path, and takes about two hours and 5 GB, which did not fit beside the layout runs. The small build was synthesized whole with the path and meets the clock with 344.9 ps, and kcf_fair_band of the large build meets it alone with 497.8 ps (`make synth-unit-kcf_fair_band`). |
-| Layout runs not finished | kcf_regs, on the RTL of this commit (29,452 cells from synthesis), passed clock tree synthesis and global routing with 525.1 ps of setup slack and positive hold slack, but was killed in the third iteration of detailed routing when the machine ran out of memory, because a gate-level compile was started beside two layout runs. kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair, kcf_regs and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 30,000 cells takes up to 10 GB in detailed routing. |
+| Layout runs not finished | kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 40,000 cells takes up to 10 GB in detailed routing. |
 | Layout coverage | The three narrower multipliers of kcf_excess, kcf_fair_band, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
 | Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and on the DPD netlists the reset checks of both builds and one shortened smoke test (gate_smoke) on the small build. The large CFR netlist was last checked before the band estimate path, and gate_smoke has not run on the large DPD netlist, because it needs two to three hours at about 1.5 to 2 cycles per second. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
 | DPD planted faults run before their table was committed | The first run of DPD rows 39 to 54 started about 14 minutes before the drawn rows were committed. The committed rows are those of the draw without change. |
