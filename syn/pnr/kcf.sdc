@@ -7,18 +7,26 @@ set clk_period 2034
 
 set input_max  500
 set output_max 500
-set output_min -20
 
-# A unit run times its inputs from the ideal clock edge, while the flops that
-# launch them in the block sit on the same clock tree as the capturing flops.
-# The minimum input delay therefore adds the launching clock's insertion delay
-# and a flop's clock-to-output time to the 50 ps of the synthesis constraints.
-# Both figures are the smallest at the BC corner in the routed kcf_detect_back
-# run (make pnr-latency-kcf_detect_back, 6_latency.rpt), so the input hold
-# checks of both corners stay on the safe side.
+# A unit run times its ports from the ideal clock edge, while the flops on both
+# sides of a unit boundary sit on the clock tree of the block. Hold across a
+# boundary is budgeted from both sides, each assuming no logic on the other.
+# The minimum input delay is the earliest a launching flop can change, its
+# insertion delay and clock-to-output time. Both are the smallest of the BC
+# corner in the routed kcf_detect_back run (make pnr-latency-kcf_detect_back,
+# 6_latency.rpt).
 set launch_latency  85.6
 set launch_clk_to_q 37.4
-set input_min       [expr {50 + $launch_latency + $launch_clk_to_q}]
+set input_min       [expr {$launch_latency + $launch_clk_to_q}]
+
+# The minimum output delay charges the capturing flop's insertion delay and
+# hold time. The insertion delay is a budget for the tree of the block at the
+# BC corner, and every run's own BC insertion delay is checked against it and
+# against launch_latency (make pnr-report). The hold time is the 20 ps of the
+# synthesis constraints.
+set capture_latency 100.0
+set capture_hold    20.0
+set output_min      [expr {-($capture_latency + $capture_hold)}]
 
 # -----------------------------------------------------------------------------
 # Clock
