@@ -224,11 +224,14 @@ the section Simultaneous events.
 2. For each carrier in use, e_k = (rho_k - mid) >> 5 limited to the range
    -131072 to 131071, and the move is v_k = -((mu e_k + 2^15) >> 16), with
    LSB 2^-11.
-3. The mean move is vbar = div(sum of v_k, n).
-4. The trial log weight is t_k = clamp(lw_k + v_k - vbar).
-5. The recentring shift is s = div(sum of lw_k - sum of t_k, n), with both
-   sums over the carriers in use.
-6. The new log weight is lw_k = clamp(t_k + s).
+3. The mean move is vbar = div(sum of v_k, n), with the remainder
+   r = sum of v_k - n vbar.
+4. The trial log weight is t_k = clamp(lw_k + v_k - vbar - a_k), where a_k is
+   sgn(r) for the |r| lowest-numbered carriers in use and zero for the others.
+5. The recentring shift is s = div(S, n) with S = sum of lw_k - sum of t_k,
+   both sums over the carriers in use, and the remainder is r' = S - n s.
+6. The new log weight is lw_k = clamp(t_k + s + b_k), where b_k is sgn(r') for
+   the |r'| lowest-numbered carriers in use and zero for the others.
 
 Every other carrier keeps its log weight. The weights are then normalized over
 the carriers enabled in the table in force, and a pass builds the next pulse
@@ -238,15 +241,16 @@ power is never in use, so it keeps its weight, and with one carrier in use its
 log weight cannot move. With a single enabled carrier the normalization gives
 it a weight of exactly 1.0.
 
-Without a clamp, step 3 keeps the mean log weight of the carriers in use to
-within one LSB, and s of step 5 is zero. When the first clamp holds a carrier
-at a bound, s spreads what the clamp removed over all carriers in use, and the
-second clamp keeps every log weight within the bounds. The mean is then
-restored to within one LSB unless the shift pushes a carrier past a bound
-again, which can only happen while a carrier sits at a bound. Log weights start
-at zero and every commit keeps their mean, so with the reset values of
-FAIR_FLOOR and FAIR_CEILING the clamps act only when the weights of two
-carriers in use must differ by more than a factor of 256.
+Steps 3 and 4 give every LSB of the remainder back to one carrier, so without
+a clamp an update leaves the sum of the log weights of the carriers in use
+unchanged, and S and s of step 5 are zero. When the first clamp holds a
+carrier at a bound, steps 5 and 6 spread what the clamp removed over all
+carriers in use, and the second clamp keeps every log weight within the
+bounds. The sum is then kept exactly unless the shift pushes a carrier past a
+bound again, which can only happen while a carrier sits at a bound. Log
+weights start at zero and every commit keeps their mean to within one LSB, so
+with the reset values of FAIR_FLOOR and FAIR_CEILING the clamps act only when
+the weights of two carriers in use must differ by more than a factor of 256.
 
 Commit
 ======
