@@ -84,6 +84,23 @@ def read_unrouted(path):
     return int(match[1])
 
 
+def read_boundary(path):
+    match = re.search(r"^Boundary (\d+(?:\.\d+)?) launch \S+ capture \S+$", read_text(path), re.M)
+    return float(match[1]) if match else None
+
+
+# The rise-to-rise latency of the BC corner, which the rising-edge flops see
+def read_latency(path):
+    text = read_text(path)
+    corner = text.find("Corner BC")
+    if corner < 0:
+        raise ReportError(f"{path} has no BC corner")
+    match = re.compile(r"^\s*(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+latency$", re.M).search(text, corner)
+    if not match or "rise -> rise" not in text[corner : match.start()]:
+        raise ReportError(f"{path} has no rise latency at BC")
+    return float(match[1]), float(match[2])
+
+
 # -----------------------------------------------------------------------------
 # One run
 # -----------------------------------------------------------------------------
@@ -106,13 +123,20 @@ def unit_row(out, settings, name):
     drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
     slack = read_slack(reports / "6_corners.rpt")
     unrouted = read_unrouted(reports / "6_corners.rpt")
+    boundary = read_boundary(reports / "6_corners.rpt")
+    latency = read_latency(reports / "6_latency.rpt")
 
     row = [name, unit, scope, top, build, commit]
     row += [f"{cells:,}", str(macros), f"{area:,.0f}", f"{100 * utilization:.0f}%"]
     row += [f"{slack[corner, check]:.1f}" for corner in CORNERS for check in CHECKS]
     row += [str(unrouted), str(drc)]
-    passed = unrouted == 0 and drc == 0 and min(slack.values()) >= 0
-    return row, passed
+    row += ["none" if boundary is None else f"{boundary:.1f}", f"{latency[0]:.1f}-{latency[1]:.1f}"]
+    problems = []
+    if unrouted or drc or min(slack.values()) < 0:
+        problems.append("unrouted nets, DRC violations or negative slack")
+    if boundary is None:
+        problems.append("not timed with the boundary constraints")
+    return row, problems
 
 
 # -----------------------------------------------------------------------------
@@ -130,19 +154,18 @@ def main():
     header = ["Run", "Unit", "Scope", "Top", "Build", "Commit"]
     header += ["Cells", "Macros", "Area um2", "Util"]
     header += [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
-    header += ["Unrouted", "DRC"]
+    header += ["Unrouted", "DRC", "Boundary", "BC tree"]
 
     rows = []
     failed = []
     for name in args.runs:
         try:
-            row, passed = unit_row(args.out, args.settings, name)
+            row, problems = unit_row(args.out, args.settings, name)
         except (ReportError, ValueError) as error:
             failed.append(f"{name}: {error}")
             continue
         rows.append(row)
-        if not passed:
-            failed.append(f"{name}: unrouted nets, DRC violations or negative slack")
+        failed += [f"{name}: {problem}" for problem in problems]
 
     widths = [max(len(line[column]) for line in [header] + rows) for column in range(len(header))]
     for line in [header] + rows:

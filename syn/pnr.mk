@@ -43,7 +43,8 @@ pnr_setting = $(or $(shell sed -n 's/^PNR_$(2) *[:?]*= *//p' syn/pnr/$(1).mk),$(
 
 # The commit, top and build are written before the run, so that the table can
 # name them. A plus sign marks sources that differ from the commit.
-$(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf.sdc
+$(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf.sdc \
+                                      syn/pnr/boundary.tcl syn/pnr/boundary_cts.tcl
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	$(call need_tool,openroad)
 	$(call need_tool,$(YOSYS))
@@ -64,6 +65,7 @@ $(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf
 	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* NUM_CORES=$(PNR_CORES) \
 	  finish 2>&1 | tee -a $(PNR_OUT)/$*/flow.log
 	$(MAKE) --no-print-directory pnr-corners-$*
+	$(MAKE) --no-print-directory pnr-latency-$*
 
 # Slack of each corner from the routed design and its extracted parasitics
 $(PNR_RUNS:%=pnr-corners-%): pnr-corners-%:
@@ -73,8 +75,8 @@ $(PNR_RUNS:%=pnr-corners-%): pnr-corners-%:
 	  run 2>&1 | tee $(PNR_OUT)/$*/corners.log
 	@! grep -E "^(\[ERROR|Error)" $(PNR_OUT)/$*/corners.log
 
-# Clock insertion delay and clock-to-output of a routed run, the source of the
-# minimum input delay of the layout constraints
+# Clock insertion delay and clock-to-output of a routed run, which the report
+# checks against the budget of the layout constraints
 $(PNR_RUNS:%=pnr-latency-%): pnr-latency-%:
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* \

@@ -95,3 +95,6 @@ export PLACE_DENSITY    ?= 0.55
 # known after the last repair step
 export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN  ?= 15
+
+# Boundary hold delays move onto the run's clock tree once it exists
+export POST_CTS_TCL = $(PNR_HOME)/syn/pnr/boundary_cts.tcl

@@ -10,8 +10,13 @@ load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
+# Boundary delays on the routed tree, with no margin
+source [file join [file dirname [info script]] boundary.tcl]
+lassign [boundary_delays 0.0] earliest latest change
+
 set report $::env(REPORTS_DIR)/6_corners.rpt
 set handle [open $report w]
+puts $handle "Boundary $change launch $earliest capture $latest"
 
 # -----------------------------------------------------------------------------
 # Worst slack

@@ -8,25 +8,14 @@ set clk_period 2034
 set input_max  500
 set output_max 500
 
-# A unit run times its ports from the ideal clock edge, while the flops on both
-# sides of a unit boundary sit on the clock tree of the block. Hold across a
-# boundary is budgeted from both sides, each assuming no logic on the other.
-# The minimum input delay is the earliest a launching flop can change, its
-# insertion delay and clock-to-output time. Both are the smallest of the BC
-# corner in the routed kcf_detect_back run (make pnr-latency-kcf_detect_back,
-# 6_latency.rpt).
-set launch_latency  85.6
-set launch_clk_to_q 37.4
-set input_min       [expr {$launch_latency + $launch_clk_to_q}]
-
-# The minimum output delay charges the capturing flop's insertion delay and
-# hold time. The insertion delay is a budget for the tree of the block at the
-# BC corner, and every run's own BC insertion delay is checked against it and
-# against launch_latency (make pnr-report). The hold time is the 20 ps of the
-# synthesis constraints.
-set capture_latency 100.0
-set capture_hold    20.0
-set output_min      [expr {-($capture_latency + $capture_hold)}]
+# Hold across a unit boundary is split at this time after the clock edge at
+# the flops. It lies below the clock-to-output time of the fastest flop at the
+# BC corner with the smallest load, so a port driven straight from a flop meets
+# it, and it leaves the capturing side most of that time against its hold.
+# Before the clock tree exists the edge is ideal. From clock tree synthesis on,
+# boundary_cts.tcl and the sign-off refer the minimum delays to the run's own
+# tree.
+set boundary_change 25.0
 
 # -----------------------------------------------------------------------------
 # Clock
@@ -38,14 +27,23 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Ports
 # -----------------------------------------------------------------------------
 
+# The maximum delays are budgets from the ideal edge, as in synthesis. They sit
+# on a virtual clock, because a reference pin on the minimum delays of clk
+# would also move them onto the tree.
+create_clock -name clk_port -period $clk_period
+
 # The reset is timed like any other input, with recovery and removal checks,
 # because the flow buffers its net before routing
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay  -max $input_max -clock clk_port $data_inputs
+set_input_delay  -min $boundary_change -clock clk -add_delay $data_inputs
+set_output_delay -max $output_max -clock clk_port [all_outputs]
+set_output_delay -min [expr {-$boundary_change}] -clock clk -add_delay [all_outputs]
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 2.0 [all_outputs]
+# The minimum side has no driver delay and the smallest sink, so the split
+# time is met at the port itself
+set_driving_cell -max -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_input_transition -min 10.0 $data_inputs
+set_load -max 2.0 [all_outputs]
+set_load -min 0.5 [all_outputs]

@@ -1,0 +1,21 @@
+# =============================================================================
+# boundary_cts.tcl
+# Boundary constraints and hold repair after the clock tree
+# =============================================================================
+
+source [file join [file dirname [info script]] boundary.tcl]
+
+# The flops at the ends of the tree can move by a few ps in routing, so the
+# repair aims 5 ps past the split. Sign-off sets the delays again on the
+# routed tree with no margin.
+set boundary [boundary_delays 5.0]
+puts "Boundary launch [lindex $boundary 0] capture [lindex $boundary 1]"
+
+estimate_parasitics -placement
+repair_timing_helper -hold
+
+set result [catch { detailed_placement } message]
+if { $result != 0 } {
+  error "Detailed placement failed after boundary hold repair: $message"
+}
+check_placement -verbose
