@@ -123,7 +123,7 @@ module kcf_dpd_capture
   end
 
   assign filled = fill_q >= need_q;
-  assign start = state_q == ARMED && !cmd.arm && tap_move && filled
+  assign start = state_q == ARMED && !cmd.arm && !cmd.disarm && tap_move && filled
       && (pulse || pending_q || stream_event);
 
   // ---------------------------------------------------------------------------
@@ -166,6 +166,9 @@ module kcf_dpd_capture
         aborted_q <= 1'b0;
         pending_q <= 1'b0;
         fill_q    <= '0;
+      end else if (cmd.disarm && state_q != IDLE) begin
+        state_q   <= IDLE;
+        pending_q <= 1'b0;
       end else begin
         if (clear_valid) begin
           valid_q <= 1'b0;
@@ -277,6 +280,31 @@ module kcf_dpd_capture
 
   a_start_lane_in_build :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(lane_q) < LANES);
+
+  a_aborted_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) aborted_q |-> state_q == IDLE);
+
+  // Disarm
+  a_disarm_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.disarm && !cmd.arm |=> state_q == IDLE && !pending_q);
+
+  a_disarm_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.disarm |-> !start);
+
+  a_disarm_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.disarm && !cmd.arm && state_q != IDLE
+      |=> !done_q && !aborting_q && !valid_q && !aborted_q);
+
+  a_disarm_idle_no_effect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.disarm && !cmd.arm && state_q == IDLE && !clear_valid |=> $stable(
+      {valid_q, aborted_q}
+  ));
+
+  a_settings_only_at_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd.arm |=> $stable(settings_q));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -385,7 +385,11 @@ module kcf_dpd_obs #(
 
   a_capture_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
-      status.capturing && !cmd.arm && !(tap_move && obs_move) |=> status.aborting);
+      status.capturing && !cmd.arm && !cmd.disarm && !(tap_move && obs_move) |=> status.aborting);
+
+  a_disarm_stops_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.disarm && !cmd.arm |=> !write_en && !status.armed && !status.capturing);
 
   a_rd_addr_known :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req.valid |-> !$isunknown(rd_req.addr));

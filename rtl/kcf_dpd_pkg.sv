@@ -204,6 +204,7 @@ package kcf_dpd_pkg;
 
   // One-cycle commands from kcf_dpd_regs
   typedef struct packed {
+    logic disarm;
     logic arm;
     logic trigger;
     logic align;

@@ -113,7 +113,8 @@ module kcf_dpd_regs #(
   localparam int unsigned CMD_TRIGGER = 2;
   localparam int unsigned CMD_ALIGN = 3;
   localparam int unsigned CMD_STATS_CLEAR = 4;
-  localparam int unsigned CMD_W = 5;
+  localparam int unsigned CMD_DISARM = 5;
+  localparam int unsigned CMD_W = 6;
   localparam int unsigned DELAY_FRAC_LSB = 16;
   localparam int unsigned RANGE_COUNT_LSB = 16;
   localparam int unsigned LAG_FRAC_LSB = 16;
@@ -509,6 +510,7 @@ module kcf_dpd_regs #(
   always_comb begin
     cap_cmd         = '0;
     cap_cmd.arm     = cmd_done && wdata_q[CMD_ARM];
+    cap_cmd.disarm  = cmd_done && wdata_q[CMD_DISARM];
     cap_cmd.trigger = cmd_done && wdata_q[CMD_TRIGGER];
     cap_cmd.align   = cmd_done && wdata_q[CMD_ALIGN];
   end
@@ -819,7 +821,7 @@ module kcf_dpd_regs #(
   // Commands and write-back
   a_one_command :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {cap_cmd.arm, cap_cmd.trigger, align_start, stats_clear, lut_req.valid}
+      {cap_cmd.arm, cap_cmd.disarm, cap_cmd.trigger, align_start, stats_clear, lut_req.valid}
   ));
 
   a_align_start_valid :
@@ -832,6 +834,15 @@ module kcf_dpd_regs #(
   a_write_back_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_back.valid |-> !(write_done && (capture_setting || sel_q == REG_CTRL)));
+
+  a_disarm_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access_cycle && write_q && sel_q == REG_CMD && !error_q && wdata_q[CMD_DISARM]
+    |-> cap_cmd.disarm && !pslverr);
+
+  a_disarm_frees_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cap_cmd.disarm |=> !cap_status.armed && !cap_status.capturing);
 
   a_settings_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -98,6 +98,8 @@
 #define KCF_DPD_CMD_ALIGN_MASK                  0x00000008u
 #define KCF_DPD_CMD_STATS_CLEAR_SHIFT           4u
 #define KCF_DPD_CMD_STATS_CLEAR_MASK            0x00000010u
+#define KCF_DPD_CMD_DISARM_SHIFT                5u
+#define KCF_DPD_CMD_DISARM_MASK                 0x00000020u
 
 /* STATUS */
 #define KCF_DPD_STATUS_ACTIVE_BANK_SHIFT        0u

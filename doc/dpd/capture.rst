@@ -36,11 +36,12 @@ Fraction f          CAP_DELAY[21:16]    0 to 63, in 1/64 sample
 Gain g              CAP_GAIN_I, _Q      Complex observation gain, Q2.16
 ==================  ==================  ==============================================
 
-A capture uses the settings as they stand in the cycle of the arm command and
-keeps them until the next arm command. The register unit refuses writes to these
-settings while the unit is armed or capturing, so a write in state Idle takes
-effect at the next arm. An alignment composes its write-back with the settings
-that the unit keeps, which are those of the capture being aligned. After reset the unit holds the reset values of
+A capture uses the settings as they stand in the cycle of the arm command, and
+the unit keeps them until the next arm command, through a disarm command too.
+The register unit refuses writes to these settings while the unit is armed or
+capturing, so a write in state Idle takes effect at the next arm. An alignment
+composes its write-back with the settings that the unit keeps, which are those
+of the capture being aligned. After reset the unit holds the reset values of
 the register map.
 
 Streams and coincidence
@@ -174,8 +175,10 @@ Capture states
 ==============
 
 Captures are one-shot. Software arms the unit, the first trigger while armed
-starts a capture, and the capture ends by itself and disarms. The unit is in
-one of the states of the table below.
+starts a capture, and the capture ends by itself and returns the unit to state
+Idle. Software can also return the unit to state Idle at any time with a
+disarm command, for example when a trigger does not come (section Disarming).
+The unit is in one of the states of the table below.
 
 ==========  ===========================================================
 State       Meaning
@@ -214,7 +217,8 @@ whatever state it was in. It clears the valid and aborted flags and any
 remembered trigger, takes the settings, and restarts the fill count. A capture
 that runs in cycle a is stopped with no ``done`` or ``aborting`` pulse and is
 counted nowhere. The capture RAMs then hold an unspecified mix of its words
-and older ones. An arm while armed restarts the wait.
+and older ones. An arm while armed restarts the wait with the settings as they
+stand in its cycle, and a disarm command leaves state Armed without a capture.
 
 The fill count F is the number of tap samples that have moved in the cycles
 after cycle a and before the current cycle. A trigger can start a capture only
@@ -246,8 +250,8 @@ The reset level 0xFFFF can never be exceeded.
 A software or external trigger in state Armed that cannot start a capture in
 its own cycle is remembered until it starts one. A marker or level trigger
 that cannot start a capture in its cycle is lost. A trigger in state Idle or
-Capture, and a trigger in the cycle of an arm command, is ignored and not
-remembered.
+Capture, and a trigger in the cycle of an arm or disarm command, is ignored
+and not remembered.
 
 Start of a capture
 ==================
@@ -255,7 +259,7 @@ Start of a capture
 A capture starts in cycle c0 when all of the following hold in that cycle:
 
 * the unit is in state Armed,
-* no arm command is given,
+* no arm or disarm command is given,
 * the tap stream moves,
 * F >= D + 8,
 * a trigger event of the selected source occurs, or a software or external
@@ -311,6 +315,24 @@ next arm command or a reset.
 The writes stop with the abort. The capture RAMs then hold an unspecified mix
 of words of the aborted capture and older words.
 
+Disarming
+=========
+
+A disarm command in cycle a, in state Armed or Capture, puts the unit into
+state Idle from cycle a + 1. It clears a remembered trigger. A capture that
+runs in cycle a is stopped with no ``done`` or ``aborting`` pulse and is
+counted nowhere, and the capture RAMs then hold an unspecified mix of its
+words and older ones. The valid and aborted flags are clear in both states,
+and they stay clear.
+
+The unit keeps the settings taken at the last arm command, so ``settings``
+does not change, and the alignment still composes with them. No capture is
+valid after a disarm, however. The next arm command takes the settings as they
+stand in its own cycle (section Arming).
+
+In state Idle a disarm command has no effect. The valid and aborted flags, the
+settings and the capture RAMs keep their values.
+
 *****************
 Capture RAM read
 *****************
@@ -345,7 +367,9 @@ Meeting events
 *****************
 
 The outcome of events that meet in one cycle is given in the table below. An
-arm command wins over every other event in its cycle.
+arm command wins over every other event in its cycle, and a disarm command
+wins over every event except an arm command. The register unit never gives an
+arm and a disarm command in one cycle.
 
 =================================================  ===============================================
 Events in one cycle                                Outcome
@@ -356,6 +380,13 @@ Arm during a capture                               Armed, the capture stops, no 
 Arm in cycle c_end                                 Armed, no ``done``, valid clear
 Arm and an abort condition during a capture        Armed, no ``aborting``, aborted clear
 Arm and ``clear_valid``                            Armed, valid clear
+Disarm and a trigger of the selected source        Idle, the trigger is ignored and not remembered
+Disarm and the start conditions otherwise met      Idle, no capture starts
+Disarm during a capture                            Idle, the capture stops, no pulse, no count
+Disarm in cycle c_end                              Idle, no ``done``, valid clear
+Disarm and an abort condition during a capture     Idle, no ``aborting``, aborted clear
+Disarm and ``clear_valid``                         Idle, valid clear
+Disarm in state Idle                               No effect
 Start and the observation stream not moving        Start and abort, ``aborting`` in c0 + 1
 Trigger during a capture or in an abort cycle      Ignored, not remembered
 Software and external trigger                      Only the selected source counts
@@ -390,7 +421,7 @@ Port                Dir    Type                     Description
 ``orx_beat``        in     kcf_dpd_beat_t           Observation beat
 ``ext_trigger``     in     logic                    External trigger
 ``cfg``             in     kcf_dpd_cap_cfg_t        Capture settings
-``cmd``             in     kcf_dpd_cap_cmd_t        One-cycle arm and trigger commands
+``cmd``             in     kcf_dpd_cap_cmd_t        One-cycle arm, disarm and trigger commands
 ``clear_valid``     in     logic                    One cycle, clears the valid flag
 ``settings``        out    kcf_dpd_cap_cfg_t        Settings taken at the last arm command
 ``status``          out    kcf_dpd_cap_status_t     State, flags and event pulses

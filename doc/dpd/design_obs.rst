@@ -29,7 +29,7 @@ Module                       Content
 ``kcf_dpd_obs``              Tap select, integer delay line, observation
                              delay, write lane shift, capture RAMs, read port
 ``kcf_dpd_capture``          Settings taken at the arm command, fill count,
-                             triggers, state, write sequence, abort
+                             triggers, state, write sequence, abort, disarm
 ``kcf_dpd_frac``             Sample window and the 8-tap fractional filter
 ``kcf_dpd_obs_gain``         Complex observation gain
 ``kcf_dpd_frac_coef_pkg``    Coefficient table, written by
@@ -99,8 +99,16 @@ aborted and remembered-trigger flags, and the one-cycle ``done`` and
 and gives them to the datapath, so a register write can never change a
 running capture. The same held settings leave the unit on ``settings`` for
 the alignment, whose write-back must compose with the settings of the capture
-and not with registers written after it. The fill count adds L on every tap move in state Armed and
-stops once it reaches D + 8.
+and not with registers written after it. The fill count adds L on every tap
+move in state Armed and stops once it reaches D + 8.
+
+A disarm command in state Armed or Capture sets the state to Idle and clears
+the remembered trigger, and it touches nothing else. It ranks below the arm
+command and above every event of the state machine, and the start decision
+also excludes it, so no capture starts in its cycle. The write enable comes
+from the state, so the last write is the one issued in the command cycle. The
+flags need no action because they are clear in both states. In state Idle the
+command is ignored, so ``clear_valid`` keeps its own effect.
 
 At the start, a countdown is loaded with Q - 1 + l0. In state Capture it
 counts down to zero, after which a beat address counter steps on every cycle

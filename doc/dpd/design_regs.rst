@@ -37,7 +37,7 @@ Port               Dir    Content
 ``saturated``      in     Per lane, output sample limited
 ``sat_valid``      in     A real output beat enters the output slice
 ``cap_cfg``        out    Capture settings, TX_TAP included
-``cap_cmd``        out    Arm and software trigger, one cycle
+``cap_cmd``        out    Arm, disarm and software trigger, one cycle
 ``cap_status``     in     Capture state and its done and abort pulses
 ``align_cfg``      out    Alignment settings
 ``align_start``    out    One cycle, accepted CMD.ALIGN
@@ -98,6 +98,13 @@ ALIGN_GAIN_Q and ALIGN_METRIC do not depend on when the alignment unit
 changes its result outputs. The write-back loads the capture settings with
 priority over an APB write, and an assertion checks that the two never meet.
 
+CMD.DISARM passes the same one-hot check as the other command bits and has no
+state check, so it is never refused. It leaves on ``cap_cmd.disarm`` in the
+access cycle. The capture unit shows state Idle from the next cycle, and the
+next transfer has its access cycle at least one cycle after that, so its busy
+check already sees the unit disarmed. The capture settings, TX_TAP and the
+capture window are then open again without a reset.
+
 **********
 Statistics
 **********
@@ -135,6 +142,8 @@ APB protocol                       Enable with select, setup then access, held a
 ``a_capture_response``             Capture read data RD_LAT cycles after the request
 ``a_capture_idle``                 No capture read while armed, capturing or aligning
 ``a_one_command``                  At most one command or table request per cycle
+``a_disarm_never_refused``         A CMD.DISARM that passed the setup checks is accepted
+``a_disarm_frees_capture``         ARMED and CAPTURING are clear in the cycle after a disarm
 ``a_align_start_valid``            An alignment starts only on a valid capture
 ``a_write_back_alone``             A write-back never meets an APB write of the same registers
 ``a_settings_stable``              The capture settings hold while a capture or alignment runs

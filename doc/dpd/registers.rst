@@ -94,7 +94,8 @@ Address               Name                 Type    Reset         Content
 0x0008                LATENCY              RO      24            Latency in beats
 0x0010                CTRL                 RW      0x1           Bit 0 BYPASS, bit 1 TX_TAP
 0x0014                CMD                  WO      0             Bit 0 SWAP, bit 1 ARM, bit 2 TRIGGER,
-                                                                 bit 3 ALIGN, bit 4 STATS_CLEAR
+                                                                 bit 3 ALIGN, bit 4 STATS_CLEAR,
+                                                                 bit 5 DISARM
 0x0018                STATUS               RO      0             State, see below
 0x0020                IRQ_STATUS           RO      0             Interrupt status, see below
 0x0024                IRQ_MASK             RW      0             Bit m enables interrupt status bit m
@@ -209,7 +210,7 @@ CTRL.BYPASS (reset 1) sets the bypass tag that beats take at the envelope tap,
 and CTRL.TX_TAP (reset 0) selects the transmit tap of the capture, 0 for the
 actuator input and 1 for the actuator output.
 
-CMD carries one command per write. A write with none of bits 4 to 0 set does
+CMD carries one command per write. A write with none of bits 5 to 0 set does
 nothing and returns no error, and a write with more than one set returns
 ``pslverr`` and changes nothing. The commands are given in the table below.
 
@@ -223,6 +224,8 @@ TRIGGER      Software trigger of the capture unit (Capture, section Triggers). I
              never refused.
 ALIGN        Starts an alignment of the valid capture (Alignment).
 STATS_CLEAR  Clears the four statistics registers.
+DISARM       Returns the capture unit from state Armed or Capture to state Idle (Capture,
+             section Disarming). It is never refused.
 ===========  ===============================================================================
 
 The documents named in the table are the Kohima DPD Actuator documents of
@@ -233,6 +236,15 @@ cycle. If SWAP_PENDING read 1 in cycle a, the swap changes nothing. Otherwise
 it was refused for an unwritten entry in an enabled branch of the shadow bank,
 and STATUS.SWAP_REFUSED and IRQ_STATUS.ERROR read 1 from cycle a + 2. An
 accepted swap clears SWAP_REFUSED from cycle a + 2.
+
+After CMD.DISARM in cycle a, ARMED and CAPTURING read 0 from cycle a + 1. The
+first access cycle of the next transfer is a + 2 or later, so that transfer is
+decided on state Idle. Capture setting writes, TX_TAP changes and capture
+window reads are then accepted unless ALIGN_BUSY reads 1. A disarm of an armed
+or running capture leaves CAPTURE_VALID at 0, so CMD.ALIGN is refused until
+the next capture completes, and the stopped capture sets no interrupt and is
+counted in no statistic. In state Idle the command changes nothing, so
+CAPTURE_VALID, CAPTURE_ABORTED and a running alignment are not affected.
 
 ALIGN_BUSY reads 1 from cycle a + 1 of an accepted CMD.ALIGN up to and
 including the completion cycle of the alignment. ALIGN_VALID reads 0 from
@@ -314,7 +326,7 @@ Any                                         Address not in the map, including br
                                             beyond the build, entries above 64 and
                                             addresses with bit 1 or bit 0 set
 Any write                                   A ``pstrb`` bit is clear, or the register is RO
-CMD write                                   More than one of bits 4 to 0 is set
+CMD write                                   More than one of bits 5 to 0 is set
 CMD.SWAP                                    SWAP_PENDING is 1, or the swap is refused
                                             (both refusals of the table unit, with one
                                             wait cycle; a refused swap sets SWAP_REFUSED
@@ -341,7 +353,8 @@ locked so that a capture reads one set of settings from its arming to its end,
 an alignment reads one set from its start to its end, and an APB write never
 meets a write-back. The capture window is closed while the capture unit is
 armed, because a capture can then start in any cycle and overwrite the words
-being read.
+being read. CMD.DISARM, which is never refused, returns the unit to state Idle,
+so the settings and the window can be reached again without a reset.
 
 ******
 Events
@@ -397,6 +410,19 @@ CMD.TRIGGER and CMD.ARM                          Never in one cycle, because a C
                                                  both bits set is refused. A hardware trigger
                                                  and CMD.ARM are given in the document Kohima
                                                  DPD Actuator Capture, section Meeting events.
+CMD.DISARM and any other command                 Never in one cycle, because a CMD write with
+                                                 more than one bit set is refused
+CMD.DISARM and a hardware trigger, the start,    Decided by the capture unit in cycle a. It is
+the end or an abort of a capture                 in state Idle from cycle a + 1 and raises no
+                                                 ``done`` or ``aborting`` for the capture that
+                                                 it stops (Kohima DPD Actuator Capture,
+                                                 section Meeting events), so that capture is
+                                                 not counted and sets no interrupt.
+CMD.DISARM and the next access                   The access is decided on state Idle, because
+                                                 ARMED and CAPTURING read 0 from cycle a + 1
+CMD.DISARM while an alignment runs               No effect, because the capture unit is in
+                                                 state Idle. The alignment and its write-back
+                                                 go on.
 CMD.ALIGN and the end of a capture               Decided on STATUS in cycle a. The command is
                                                  refused while CAPTURING reads 1 or
                                                  CAPTURE_VALID reads 0, and accepted in the
