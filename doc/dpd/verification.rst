@@ -109,6 +109,8 @@ envelope_delay            Envelope delay 3 across lanes
 ideal_close               Fixed point within 80 dB of the double evaluation
 register_reset_values     Reset value of every register
 register_errors           Unmapped, read-only, strobe, command and range refusals
+register_disarm           CMD.DISARM in Idle and Armed, with another command bit, and
+                          the access after it decided on Idle
 register_wait_cycles      Wait cycles of every kind of access
 refused_swap              Pending state, refused swap, written bits per component
 refused_swap_timing       SWAP_REFUSED and ``irq`` from cycle a + 2
@@ -294,14 +296,17 @@ samples moved after the arm cycle. It starts a capture in the first cycle that
 meets every start condition, takes the start lane of the level trigger, and
 ends it in cycle c0 + Q + l0 + 4096 / L - 1 or aborts it in the first cycle in
 which either stream does not move. The ``done`` and ``aborting`` pulses, and
-with them the statistics and interrupts, come one cycle later. It records the
-tap stream from the arm on and the observation stream from the start, and at
-completion forms the transmit words with the 8-tap filter and the observation
-words with the gain product. The filter coefficients are computed from the
-Kaiser-windowed sinc of the specification in double precision and rounded.
-Words of an aborted capture, of a capture stopped by an arm command or by
-reset, and the capture RAM contents after power-up are unknown to the model,
-and reads of them are not compared.
+with them the statistics and interrupts, come one cycle later. A disarm command
+returns the unit from Armed or Capture to Idle with no pulse and no count. It
+wins over a trigger, a start, the last write cycle and an abort of its own
+cycle, and it has no effect in Idle. The model records the tap stream from the
+arm on and the observation stream from the start, and at completion forms the
+transmit words with the 8-tap filter and the observation words with the gain
+product. The filter coefficients are computed from the Kaiser-windowed sinc of
+the specification in double precision and rounded. Words of an aborted capture,
+of a capture stopped by an arm or a disarm command or by reset, and the capture
+RAM contents after power-up are unknown to the model, and reads of them are not
+compared.
 
 The alignment model computes the whole result at the start command from the
 captured words: the segment sums and their 17-bit keys, the full-length sums,
@@ -330,6 +335,16 @@ capture_marker_before_fill     A marker before the fill is lost
 capture_external_and_sources   Other sources ignored, an external trigger remembered
 capture_abort_rules            Gap mid-capture, stall in c_end, gap in c0
 capture_arm_meets              Arm in c_end, arm with a trigger, align refused
+capture_disarm_armed           Every source armed for 2000 cycles of full-scale
+                               amplitudes, locks, disarm to Idle with no pulse or
+                               count, armed settings kept, a capture with new settings
+capture_disarm_capture         Disarm in mid-capture: Idle, flags clear, words unknown,
+                               no pulse up to c_end
+capture_disarm_meets           Disarm with an external trigger, a remembered trigger
+                               or a level start in its cycle, in c_end, with an
+                               observation gap, and with an idle observation in c0
+capture_disarm_idle            Disarm in Idle keeps valid, words and aborted, and
+                               leaves a running alignment and its ``clear_valid`` alone
 align_integer_and_gain         Integer lag and gain on a known path
 align_fraction                 Fraction within 2/64 over residuals of -40 to 40/64
 align_not_found_cases          Both edges, floor, silent observation, write-back
@@ -402,36 +417,54 @@ word and alignment result is read over APB and compared with the model, and
 the STATUS, interrupt and statistics reads and ``irq`` are compared in every
 cycle.
 
-=======================  ==================================================================
-Test                     Purpose
-=======================  ==================================================================
-capture_triggers         Software, external, marker and level triggers, both taps, random
-                         D, f and gain, a level start at lane 1, all 8192 words per
-                         capture, words against the stimulus where f = 0
-capture_abort_stall      Abort on an output stall and on an input gap near c_end, ERROR,
-                         STAT_ABORTS, align refused, a clean capture after
-capture_abort_gap        Observation gaps in c0, mid-capture and in c_end
-capture_reset            Reset in a capture, first transfer in the first open cycle,
-                         settings and counts reset, a capture after
-align_reset              Reset in an alignment, results zero, the sequence again
-capture_backpressure     Random gaps, stalls and observation gaps while armed, captures
-                         and alignments under traffic, a capture under backpressure
-align_d1                 Path 300.5 samples, -6 dB, 90 degrees: two runs compose, the
-                         written-back capture is not aligned again, NMSE of capture 3
-align_long_delay         Path 1000 samples plus a random fraction, input tap, stepped range
-align_edges              Peak at the first and last lag, write-back above 1023 63/64 and
-                         below zero refused, the same result found without write-back
-align_settings_changed   CAP_DELAY and CAP_GAIN rewritten between a capture and its
-                         alignment: the write-back composes with the capture's own
-                         settings, a second run composes with the first, the written
-                         settings leave or the capture's leave the range, the next arm
-                         takes the written settings, and without write-back the
-                         registers keep them
-align_run_time           R for 512, 3 (edge) and 61 lags against the specified formula
-align_accuracy           Six random paths (target below)
-loop_one_carrier         Closed loop, one 100 MHz carrier (target below)
-loop_two_carriers        Closed loop, two 100 MHz carriers, 200 MHz, large build only
-=======================  ==================================================================
+=========================  ==================================================================
+Test                       Purpose
+=========================  ==================================================================
+capture_triggers           Software, external, marker and level triggers, both taps, random
+                           D, f and gain, a level start at lane 1, all 8192 words per
+                           capture, words against the stimulus where f = 0
+capture_abort_stall        Abort on an output stall and on an input gap near c_end, ERROR,
+                           STAT_ABORTS, align refused, a clean capture after
+capture_abort_gap          Observation gaps in c0, mid-capture and in c_end
+capture_reset              Reset in a capture, first transfer in the first open cycle,
+                           settings and counts reset, a capture after
+align_reset                Reset in an alignment, results zero, the sequence again
+capture_backpressure       Random gaps, stalls and observation gaps while armed, captures
+                           and alignments under traffic, a capture under backpressure
+capture_disarm_level       Level trigger with CAP_LEVEL at its reset value and full-scale
+                           inputs, armed for 20,000 cycles under traffic on both streams,
+                           the refused accesses, then CMD.DISARM: Idle with no interrupt
+                           or count, settings, TX_TAP and window open, and a capture with
+                           new settings read whole
+capture_disarm_external    The same with the external source and no pulse on ``trigger``
+capture_disarm_marker      The same with the marker source and no marker
+capture_disarm_level_lost  The same with a level that the carriers, turned down 20 dB
+                           after the arm, no longer exceed
+capture_disarm_meets       Disarm in mid-capture, with an external trigger, with a held
+                           software trigger on the first tap move, in c_end, with an
+                           observation gap, while aligning and in the completion cycle
+                           of a write-back
+capture_disarm_commands    Disarm in Idle with a valid and with an aborted capture, CMD
+                           with DISARM and another bit refused in Idle and Armed,
+                           reserved bits, arm and disarm back to back
+capture_disarm_random      Random settings, arms, disarms, triggers, window reads and
+                           alignments under traffic, then a capture read whole
+align_d1                   Path 300.5 samples, -6 dB, 90 degrees: two runs compose, the
+                           written-back capture is not aligned again, NMSE of capture 3
+align_long_delay           Path 1000 samples plus a random fraction, input tap, stepped range
+align_edges                Peak at the first and last lag, write-back above 1023 63/64 and
+                           below zero refused, the same result found without write-back
+align_settings_changed     CAP_DELAY and CAP_GAIN rewritten between a capture and its
+                           alignment: the write-back composes with the capture's own
+                           settings, a second run composes with the first, the written
+                           settings leave or the capture's leave the range, the next arm
+                           takes the written settings, and without write-back the
+                           registers keep them
+align_run_time             R for 512, 3 (edge) and 61 lags against the specified formula
+align_accuracy             Six random paths (target below)
+loop_one_carrier           Closed loop, one 100 MHz carrier (target below)
+loop_two_carriers          Closed loop, two 100 MHz carriers, 200 MHz, large build only
+=========================  ==================================================================
 
 Targets and results
 ===================
@@ -471,7 +504,8 @@ exists in the large build only. The D1 case ends with a residual below 0.0001
 sample, 0.002 dB and 0.005 degree and an aligned-capture NMSE of -44.87 dB
 (large) and -44.90 dB (small), and the 1000-sample path with a residual below
 0.0001 sample and an NMSE of -45.04 dB (large) and -45.05 dB (small). Every
-capture and alignment test passed in both builds on its own seed.
+capture and alignment test passed in both builds on its own seed, and the
+disarm tests also passed on seeds 3101, 3202 and 3303.
 
 The closed-loop tests and align_accuracy were also run on the held-out seeds
 7101, 7202, 7303 and 7404, which took no part in choosing the PA, the path or

@@ -205,6 +205,7 @@ constexpr uint32_t kCmdArm        = 1u << 1;
 constexpr uint32_t kCmdTrigger    = 1u << 2;
 constexpr uint32_t kCmdAlign      = 1u << 3;
 constexpr uint32_t kCmdStatsClear = 1u << 4;
+constexpr uint32_t kCmdDisarm     = 1u << 5;
 
 // STATUS
 constexpr uint32_t kStatusActiveBank     = 1u << 0;
@@ -287,8 +288,8 @@ class ObsUnit {
   // An access in its first access cycle, acting at the edge that ends it
   virtual ApbResult access(uint32_t addr, bool write, uint32_t wdata,
                            uint64_t cycle) = 0;
-  // CMD.ARM, CMD.TRIGGER or CMD.ALIGN in its first access cycle; true when
-  // refused
+  // CMD.ARM, CMD.TRIGGER, CMD.ALIGN or CMD.DISARM in its first access cycle;
+  // true when refused
   virtual bool command(uint32_t bit, uint64_t cycle) = 0;
   // True while a CTRL write that changes TX_TAP must return pslverr
   virtual bool settings_locked() const = 0;

@@ -391,6 +391,7 @@ void ObsModel::reset() {
   align_range_ = 0x00400000;
   align_floor_ = 0x1000;
   arm_now_ = false;
+  disarm_now_ = false;
   trigger_now_ = false;
   align_now_ = false;
 
@@ -548,6 +549,10 @@ bool ObsModel::command(uint32_t bit, uint64_t) {
     align_now_ = true;
     return false;
   }
+  if (bit == reg::kCmdDisarm) {
+    disarm_now_ = true;
+    return false;
+  }
   return true;
 }
 
@@ -648,7 +653,9 @@ void ObsModel::clock(const ObsEdge& edge, ObsEvents& events) {
   }
   if (clear_valid && state_ == State::kIdle) valid_ = false;
 
-  // Capture control; an arm wins over every other event of its cycle
+  // Capture control. An arm wins over every other event of its cycle, and a
+  // disarm over every event but an arm.
+  const bool disarm = !arm_now_ && disarm_now_ && state_ != State::kIdle;
   if (arm_now_) {
     if (state_ == State::kCapture) stop_capture();
     state_ = State::kArmed;
@@ -657,6 +664,13 @@ void ObsModel::clock(const ObsEdge& edge, ObsEvents& events) {
     remembered_ = false;
     armed_settings_ = current_settings(edge.tx_tap);
     fill_ = 0;
+  } else if (disarm) {
+    // The flags are clear in Armed and Capture already, and the settings of
+    // the last arm stay
+    if (state_ == State::kCapture) stop_capture();
+    state_ = State::kIdle;
+    remembered_ = false;
+    ++disarms_;
   } else if (state_ == State::kArmed) {
     const CaptureSettings& settings = armed_settings_;
     bool event = false;
@@ -712,7 +726,7 @@ void ObsModel::clock(const ObsEdge& edge, ObsEvents& events) {
   }
 
   // Running capture, from its start cycle to the last write cycle
-  if (!arm_now_ && state_ == State::kCapture) {
+  if (!arm_now_ && !disarm && state_ == State::kCapture) {
     if (!tap_moves || !orx_moves) {
       state_ = State::kIdle;
       aborted_ = true;
@@ -726,6 +740,7 @@ void ObsModel::clock(const ObsEdge& edge, ObsEvents& events) {
   }
 
   arm_now_ = false;
+  disarm_now_ = false;
   trigger_now_ = false;
   align_now_ = false;
 }

@@ -155,6 +155,7 @@ class ObsModel : public ObsUnit {
   int64_t obs_samples() const { return obs_count_; }
   uint64_t completions() const { return completions_; }
   uint64_t aborts() const { return aborts_; }
+  uint64_t disarms() const { return disarms_; }  // from Armed or Capture
   uint64_t alignments() const { return alignments_; }
 
   // Called on every completed alignment, found or not
@@ -185,6 +186,7 @@ class ObsModel : public ObsUnit {
 
   // Commands of the current cycle
   bool arm_now_ = false;
+  bool disarm_now_ = false;
   bool trigger_now_ = false;
   bool align_now_ = false;
 
@@ -230,6 +232,7 @@ class ObsModel : public ObsUnit {
   uint64_t completions_ = 0;
   uint64_t aborts_ = 0;
   uint64_t alignments_ = 0;
+  uint64_t disarms_ = 0;
 };
 
 }  // namespace kcf_dpd

@@ -728,3 +728,239 @@ KCF_DPD_MODEL_CASE(align_armed_out_of_range) {
   check(reads_back(driver, written), "registers kept without write-back");
   check(driver.unit().valid(), "capture valid without write-back");
 }
+
+// =============================================================================
+// Disarm
+// =============================================================================
+
+namespace {
+
+using State = ObsModel::State;
+
+// Arms with the source given and waits until the fill allows a start
+void arm_and_fill(UnitDriver& driver, int source, uint16_t level = 0xFFFF) {
+  check(!driver.write(reg::kCapCtrl, static_cast<uint32_t>(source)), "source write");
+  check(!driver.write(reg::kCapLevel, level), "level write");
+  check(!driver.command(reg::kCmdArm), "arm accepted");
+  driver.edge();
+  driver.run(kFillMargin);
+  check(driver.unit().state() == State::kArmed, "armed");
+}
+
+// The pulses of the next cycles, which a disarm must not leave behind
+bool quiet_after(UnitDriver& driver, int cycles) {
+  bool quiet = true;
+  for (int n = 0; n < cycles; ++n) {
+    const ObsEvents events = driver.edge();
+    quiet &= !events.capture_done && !events.capture_aborted;
+  }
+  return quiet && driver.unit().state() == State::kIdle;
+}
+
+// Starts a software capture and runs it for the cycles given
+uint64_t start_software(UnitDriver& driver, int cycles) {
+  arm_and_fill(driver, kTriggerSoftware);
+  check(!driver.command(reg::kCmdTrigger), "trigger");
+  for (int n = 0; n < 2000 && driver.unit().state() == State::kArmed; ++n) driver.edge();
+  check(driver.unit().state() == State::kCapture, "capture started");
+  driver.run(cycles);
+  return driver.unit().start_cycle();
+}
+
+}  // namespace
+
+KCF_DPD_MODEL_CASE(capture_disarm_armed) {
+  for (const Config& config : {Config::large(), Config::small()}) {
+    for (int source = kTriggerSoftware; source <= kTriggerLevel; ++source) {
+      const std::string name = config.name() + " source " + std::to_string(source);
+      UnitDriver driver(config);
+      check(!driver.write(reg::kCapDelay, 12 | (5u << 16)), "delay write");
+      arm_and_fill(driver, source);
+
+      // Full-scale amplitudes never exceed the reset level; no marker, no pulse
+      for (int n = 0; n < 2000; ++n) driver.edge(true, true, false, false, 0xFFFF, 0xFFFF);
+      check(driver.unit().state() == State::kArmed, name + ": still armed");
+      check(driver.write(reg::kCapCtrl, 0), name + ": CAP_CTRL locked while armed");
+      check(driver.unit().access(reg::cap_tx(0), false, 0, driver.cycle()).error,
+            name + ": window closed while armed");
+      check(!driver.command(reg::kCmdArm), name + ": second arm accepted");
+      driver.edge();
+      driver.run(kFillMargin + 12);
+      if (source != kTriggerSoftware) {
+        check(!driver.command(reg::kCmdTrigger), name + ": trigger accepted");
+        driver.edge(true, true, false, false, 0xFFFF, 0xFFFF);
+        check(driver.unit().state() == State::kArmed,
+              name + ": trigger counts only for the software source");
+      }
+
+      // Disarm: Idle from the next cycle, no pulse, nothing counted
+      check(!driver.command(reg::kCmdDisarm), name + ": disarm accepted");
+      driver.edge();
+      check(driver.unit().state() == State::kIdle, name + ": idle after the disarm");
+      check(driver.unit().status_bits() == 0, name + ": STATUS bits clear");
+      check(quiet_after(driver, 5), name + ": no pulse after the disarm");
+      check(driver.unit().completions() == 0 && driver.unit().aborts() == 0,
+            name + ": nothing counted");
+      check(driver.unit().disarms() == 1, name + ": one disarm");
+      check(driver.unit().capture_settings().idelay == 12 &&
+                driver.unit().capture_settings().fdelay == 5,
+            name + ": settings of the arm kept");
+
+      // Settings and window open again; a new arm takes the new settings
+      check(!driver.write(reg::kCapDelay, 3), name + ": CAP_DELAY open after the disarm");
+      check(!driver.unit().access(reg::cap_obs(4095), false, 0, driver.cycle()).error,
+            name + ": window open after the disarm");
+      arm_and_fill(driver, kTriggerSoftware);
+      check(driver.unit().capture_settings().idelay == 3, name + ": new settings taken");
+      check(!driver.command(reg::kCmdTrigger), name + ": trigger");
+      driver.edge();
+      bool aborted = false;
+      run_to_pulse(driver, &aborted);
+      check(!aborted && driver.unit().valid(), name + ": capture after the disarm");
+      const int64_t m0 = driver.unit().start_tap_sample();
+      check(same(driver.unit().tx_words()[100], driver.tap_sample(m0 + 100 - 3)),
+            name + ": words of the new settings");
+    }
+  }
+}
+
+KCF_DPD_MODEL_CASE(capture_disarm_capture) {
+  for (const Config& config : {Config::large(), Config::small()}) {
+    UnitDriver driver(config);
+    start_software(driver, 700);
+    check(!driver.command(reg::kCmdDisarm), "disarm accepted");
+    driver.edge();
+    check(driver.unit().state() == State::kIdle, "idle after the disarm");
+    check(!driver.unit().valid() && !driver.unit().aborted(), "flags clear");
+    check(!driver.unit().words_known(), "words of a stopped capture unknown");
+    check(quiet_after(driver, capture_span(config, 0)), "no pulse up to c_end and after");
+    check(driver.unit().completions() == 0 && driver.unit().aborts() == 0,
+          "nothing counted");
+    check(driver.command(reg::kCmdAlign), "align refused");
+  }
+}
+
+KCF_DPD_MODEL_CASE(capture_disarm_meets) {
+  for (const Config& config : {Config::large(), Config::small()}) {
+    const std::string name = config.name();
+
+    // External trigger in the disarm cycle with the start conditions met
+    {
+      UnitDriver driver(config);
+      arm_and_fill(driver, kTriggerExternal);
+      driver.command(reg::kCmdDisarm);
+      driver.edge(true, true, true);
+      check(driver.unit().state() == State::kIdle, name + ": trigger in the disarm cycle");
+      check(quiet_after(driver, 20), name + ": no capture after the trigger");
+    }
+
+    // A remembered trigger and the first tap move in the disarm cycle
+    {
+      UnitDriver driver(config);
+      arm_and_fill(driver, kTriggerExternal);
+      driver.edge(false, true, true);
+      check(driver.unit().state() == State::kArmed, name + ": trigger remembered");
+      driver.command(reg::kCmdDisarm);
+      driver.edge();
+      check(driver.unit().state() == State::kIdle, name + ": remembered start refused");
+      check(quiet_after(driver, 20), name + ": no capture from the remembered trigger");
+    }
+
+    // Level above L in the disarm cycle
+    {
+      UnitDriver driver(config);
+      arm_and_fill(driver, kTriggerLevel, 1000);
+      driver.command(reg::kCmdDisarm);
+      driver.edge(true, true, false, false, 2000, 2000);
+      check(driver.unit().state() == State::kIdle, name + ": level in the disarm cycle");
+    }
+
+    // Disarm in cycle c_end: no done, not valid
+    {
+      UnitDriver driver(config);
+      const uint64_t start = start_software(driver, 0);
+      const uint64_t end = start + static_cast<uint64_t>(capture_span(config, 0));
+      while (driver.cycle() < end) driver.edge();
+      driver.command(reg::kCmdDisarm);
+      driver.edge();
+      check(driver.unit().state() == State::kIdle && !driver.unit().valid(),
+            name + ": disarm in c_end");
+      check(quiet_after(driver, 3), name + ": no done after c_end");
+      check(driver.unit().completions() == 0, name + ": c_end not counted");
+    }
+
+    // Disarm with an observation gap in its cycle: no aborting, not aborted
+    {
+      UnitDriver driver(config);
+      start_software(driver, 300);
+      driver.command(reg::kCmdDisarm);
+      driver.edge(true, false);
+      check(driver.unit().state() == State::kIdle && !driver.unit().aborted(),
+            name + ": disarm with a gap");
+      check(quiet_after(driver, 3), name + ": no aborting");
+      check(driver.unit().aborts() == 0, name + ": gap not counted");
+    }
+
+    // Disarm in the start cycle with the observation idle: no start, no abort
+    {
+      UnitDriver driver(config);
+      arm_and_fill(driver, kTriggerExternal);
+      driver.command(reg::kCmdDisarm);
+      driver.edge(true, false, true);
+      check(driver.unit().state() == State::kIdle && !driver.unit().aborted(),
+            name + ": start with an idle observation");
+      check(quiet_after(driver, 3), name + ": no aborting from c0");
+    }
+  }
+}
+
+KCF_DPD_MODEL_CASE(capture_disarm_idle) {
+  const Config config = Config::small();
+  UnitDriver driver(config);
+  driver.set_tap(&path_tap);
+  driver.set_obs(&path_near);
+  driver.write(reg::kAlignRange, 32u << 16);
+  driver.write(reg::kAlignCtrl, 1);
+
+  // Valid capture: nothing changes
+  start_software(driver, 0);
+  bool aborted = false;
+  run_to_pulse(driver, &aborted);
+  check(!aborted && driver.unit().valid(), "capture valid");
+  const std::vector<Sample> words = driver.unit().tx_words();
+  check(!driver.command(reg::kCmdDisarm), "disarm accepted in Idle");
+  driver.edge();
+  check(driver.unit().state() == State::kIdle && driver.unit().valid(), "valid kept");
+  check(driver.unit().words_known(), "words kept");
+  check(driver.unit().disarms() == 0, "no disarm counted in Idle");
+  bool same_words = true;
+  for (int k = 0; k < kCaptureSamples; ++k) {
+    same_words &= same(words[k], driver.unit().tx_words()[k]);
+  }
+  check(same_words, "RAM words kept");
+
+  // Disarm while an alignment runs and in its completion cycle, which
+  // writes back and clears valid
+  check(!driver.command(reg::kCmdAlign), "align accepted");
+  driver.edge();
+  check(!driver.command(reg::kCmdDisarm), "disarm accepted while aligning");
+  driver.edge();
+  check(driver.unit().align_busy(), "alignment goes on");
+  const uint64_t end = driver.unit().align_end_cycle();
+  while (driver.cycle() < end) driver.edge();
+  driver.command(reg::kCmdDisarm);
+  const ObsEvents events = driver.edge();
+  check(events.align_done && driver.unit().result().written_back, "write-back");
+  check(!driver.unit().valid() && driver.unit().state() == State::kIdle,
+        "clear_valid in the disarm cycle clears valid");
+
+  // Aborted flag kept
+  start_software(driver, 100);
+  driver.edge(true, false);
+  driver.edge();
+  check(driver.unit().aborted(), "aborted");
+  driver.command(reg::kCmdDisarm);
+  driver.edge();
+  check(driver.unit().aborted() && driver.unit().state() == State::kIdle,
+        "aborted kept by a disarm in Idle");
+}

@@ -13,7 +13,7 @@ namespace {
 
 constexpr uint32_t kCountMax = 0xFFFFFFFFu;
 constexpr uint32_t kCtrlMask = reg::kCtrlBypass | reg::kCtrlTxTap;
-constexpr uint32_t kCmdMask  = 0x1F;
+constexpr uint32_t kCmdMask  = 0x3F;
 
 // Table window of one branch, entries 0 to 64, I at +0 and Q at +4
 constexpr uint32_t kTableBase   = 0x4000;
@@ -108,8 +108,10 @@ class PlainObs : public ObsUnit {
   }
 
   bool command(uint32_t bit, uint64_t) override {
-    // Alignment needs a valid capture, and the stand-in never has one
+    // Alignment needs a valid capture, and the stand-in never has one. It is
+    // never armed either, so a disarm finds it idle.
     if (bit == reg::kCmdAlign) return true;
+    if (bit == reg::kCmdDisarm) return false;
     throw std::logic_error(
         "capture command written, but no capture model is linked");
   }

@@ -563,11 +563,51 @@ KCF_DPD_MODEL_CASE(register_errors) {
 
     // Several commands at once
     check(driver.write(reg::kCmd, reg::kCmdSwap | reg::kCmdStatsClear), "two commands");
+    for (uint32_t other = 1; other < reg::kCmdDisarm; other <<= 1) {
+      check(driver.write(reg::kCmd, reg::kCmdDisarm | other), "disarm with another command");
+    }
     check(!driver.write(reg::kCmd, 0), "empty command");
+    check(!driver.write(reg::kCmd, 0xFFFFFFC0), "reserved command bits");
     check(driver.write(reg::kAlignRange, 2u << 16), "lag count below 3");
     check(driver.write(reg::kAlignRange, 513u << 16), "lag count above 512");
     check(driver.read(reg::kAlignRange) == 0x00400000, "ALIGN_RANGE kept");
     check(driver.write(reg::kCmd, reg::kCmdAlign), "align without capture");
+  }
+}
+
+KCF_DPD_MODEL_CASE(register_disarm) {
+  for (const Config& config : kBuilds) {
+    Driver driver(config);
+    bool error = false;
+    check(!driver.write(reg::kCmd, reg::kCmdDisarm), "disarm in Idle accepted");
+    check(!driver.write(reg::kCapCtrl, 3), "level source");
+    check(!driver.write(reg::kCmd, reg::kCmdArm), "arm");
+    check(driver.read(reg::kStatus) == reg::kStatusArmed, "STATUS armed");
+
+    // Locked while armed, and a disarm with another bit changes nothing
+    check(driver.write(reg::kCapCtrl, 0), "CAP_CTRL refused while armed");
+    check(driver.write(reg::kCapLevel, 0x1000), "CAP_LEVEL refused while armed");
+    check(!driver.write(reg::kCmd, reg::kCmdArm), "arm again");
+    check(!driver.write(reg::kCmd, reg::kCmdTrigger), "trigger of another source");
+    driver.read(reg::cap_tx(0), &error);
+    check(error, "window refused while armed");
+    for (uint32_t other = 1; other < reg::kCmdDisarm; other <<= 1) {
+      check(driver.write(reg::kCmd, reg::kCmdDisarm | other), "disarm with another command");
+    }
+    check(driver.read(reg::kStatus) == reg::kStatusArmed, "still armed");
+
+    // The access after the disarm is decided on Idle
+    check(!driver.write(reg::kCmd, reg::kCmdDisarm), "disarm accepted");
+    check(!driver.write(reg::kCapCtrl, 0), "CAP_CTRL in the next access");
+    check(driver.read(reg::kStatus) == 0, "STATUS idle");
+    check(driver.read(reg::kIrqStatus) == 0, "no interrupt");
+    check(driver.read(reg::kStatCaptures) == 0 && driver.read(reg::kStatAborts) == 0,
+          "nothing counted");
+    check(!driver.write(reg::kCapLevel, 0x1000), "CAP_LEVEL after the disarm");
+    check(!driver.write(reg::kCtrl, reg::kCtrlBypass | reg::kCtrlTxTap), "TX_TAP change");
+    driver.read(reg::cap_tx(0), &error);
+    check(!error, "window open after the disarm");
+    check(driver.write(reg::kCmd, reg::kCmdAlign), "align refused without a capture");
   }
 }
 

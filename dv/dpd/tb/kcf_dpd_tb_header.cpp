@@ -66,6 +66,7 @@ static_assert(KCF_DPD_CMD_ARM_MASK == reg::kCmdArm, "ARM");
 static_assert(KCF_DPD_CMD_TRIGGER_MASK == reg::kCmdTrigger, "TRIGGER");
 static_assert(KCF_DPD_CMD_ALIGN_MASK == reg::kCmdAlign, "ALIGN");
 static_assert(KCF_DPD_CMD_STATS_CLEAR_MASK == reg::kCmdStatsClear, "STATS_CLEAR");
+static_assert(KCF_DPD_CMD_DISARM_MASK == reg::kCmdDisarm, "DISARM");
 static_assert(KCF_DPD_STATUS_ACTIVE_BANK_MASK == reg::kStatusActiveBank, "ACTIVE_BANK");
 static_assert(KCF_DPD_STATUS_SWAP_PENDING_MASK == reg::kStatusSwapPending, "SWAP_PENDING");
 static_assert(KCF_DPD_STATUS_SWAP_REFUSED_MASK == reg::kStatusSwapRefused, "SWAP_REFUSED");

@@ -136,12 +136,14 @@ KCF_DPD_TEST(register_errors, 202) {
   expect(bench, (read_status(bench) & reg::kStatusActiveBank) == 0, "no swap");
 
   // More than one command bit
-  const uint32_t pairs[] = {0x03, 0x05, 0x09, 0x11, 0x06, 0x18, 0x1F};
+  const uint32_t pairs[] = {0x03, 0x05, 0x09, 0x11, 0x06, 0x18, 0x1F,
+                            0x21, 0x22, 0x24, 0x28, 0x30, 0x3F};
   for (const uint32_t bits : pairs) {
     expect_error(bench, bench.write(reg::kCmd, bits), "CMD " + hex(bits, 2));
   }
   expect_ok(bench, bench.write(reg::kCmd, 0), "empty CMD");
-  expect_ok(bench, bench.write(reg::kCmd, 0xFFFFFFE0), "CMD reserved bits");
+  expect_ok(bench, bench.write(reg::kCmd, 0xFFFFFFC0), "CMD reserved bits");
+  expect_ok(bench, bench.write(reg::kCmd, reg::kCmdDisarm), "DISARM in Idle");
 
   // Alignment range and a command without a valid capture
   expect_error(bench, bench.write(reg::kAlignRange, 2u << 16), "lag count 2");

@@ -518,9 +518,9 @@ KCF_DPD_TEST(random_ops, 115) {
     } else if (choice < 84) {
       bench.write(any_addr(rng), static_cast<uint32_t>(rng()), static_cast<uint32_t>(rng() & 0xF));
     } else if (choice < 86) {
-      bench.write(reg::kCmd, 1u << (rng() % 5));
+      bench.write(reg::kCmd, 1u << (rng() % 6));
     } else if (choice < 87) {
-      bench.write(reg::kCmd, static_cast<uint32_t>(rng()) & 0x1F);
+      bench.write(reg::kCmd, static_cast<uint32_t>(rng()) & 0x3F);
     } else if (choice < 88) {
       // Reset, sometimes in the middle of an access
       if (rng() & 1) {
