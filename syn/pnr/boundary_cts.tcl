@@ -1,6 +1,6 @@
 # =============================================================================
 # boundary_cts.tcl
-# Boundary constraints and hold repair after the clock tree
+# Boundary constraints and timing repair after the clock tree
 # =============================================================================
 
 source [file join [file dirname [info script]] boundary.tcl]
@@ -12,10 +12,10 @@ set boundary [boundary_delays 5.0]
 puts "Boundary launch [lindex $boundary 0] capture [lindex $boundary 1]"
 
 estimate_parasitics -placement
-repair_timing_helper -hold
+repair_timing_helper
 
 set result [catch { detailed_placement } message]
 if { $result != 0 } {
-  error "Detailed placement failed after boundary hold repair: $message"
+  error "Detailed placement failed after boundary repair: $message"
 }
 check_placement -verbose

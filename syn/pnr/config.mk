@@ -96,5 +96,8 @@ export PLACE_DENSITY    ?= 0.55
 export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN  ?= 15
 
-# Boundary hold delays move onto the run's clock tree once it exists
-export POST_CTS_TCL = $(PNR_HOME)/syn/pnr/boundary_cts.tcl
+# Boundary hold delays move onto the run's clock tree once it exists. The
+# flow's own repair after clock tree synthesis would still see them on the
+# ideal edge, so it is skipped and the hook repairs instead.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(PNR_HOME)/syn/pnr/boundary_cts.tcl
