@@ -11,12 +11,16 @@
 # the skew inside the run is charged to it. The flops are found at the BC
 # corner, and the reference pins follow each corner's own tree.
 
+# The split time is read from the constraints beside this file, because the
+# flow's later steps see only the constraints that it wrote out
+set boundary_sdc [file join [file dirname [file normalize [info script]]] kcf.sdc]
+
 proc boundary_change { } {
-  set handle [open $::env(SDC_FILE) r]
+  set handle [open $::boundary_sdc r]
   set text [read $handle]
   close $handle
   if { ![regexp -line {^set\s+boundary_change\s+([0-9.]+)\s*$} $text -> value] } {
-    error "$::env(SDC_FILE) sets no boundary_change"
+    error "$::boundary_sdc sets no boundary_change"
   }
   return $value
 }
