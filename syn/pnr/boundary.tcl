@@ -13,7 +13,7 @@
 
 # The split time is read from the constraints beside this file, because the
 # flow's later steps see only the constraints that it wrote out
-set boundary_sdc [file join [file dirname [file normalize [info script]]] kcf.sdc]
+set ::boundary_sdc [file join [file dirname [file normalize [info script]]] kcf.sdc]
 
 proc boundary_change { } {
   set handle [open $::boundary_sdc r]
