@@ -137,9 +137,11 @@ The report is decided in the cycle after its last beat. When no report comes
 in time, the report is missing, which is decided in cycle t + 1025. Updates and
 commits read the powers of the latest report that was taken as the report of a
 window, in the cycle in which they start, and they read zero for every carrier
-before the first such report. With one report per window this is the report of
-the window being updated. Every report is matched to its window in this way,
-whether or not that window has a valid bank and is measured.
+before the first such report. An update or a commit placement that starts in
+the cycle in which a report is decided, or later, reads its powers. With one
+report per window this is the report of the window being updated. Every report
+is matched to its window in this way, whether or not that window has a valid
+bank and is measured.
 
 Logarithm
 =========
@@ -172,7 +174,8 @@ FLAGS bit is set from cycle d + 2.
 * MISSING_REPORT when the report is missing.
 * QUIET_WINDOW when the report is present and D = 0 or F = 0.
 * ZERO_POWER when the report is present and a carrier enabled in the table in
-  force has P_k = 0.
+  force in cycle d has zero power in the latest report taken by cycle d, which
+  holds the powers that an update starting then would read.
 * EMPTY_BAND when the report is present and a carrier that has a band among
   the window's bands has an empty band.
 
@@ -227,11 +230,11 @@ the section Simultaneous events.
 3. The mean move is vbar = div(sum of v_k, n), with the remainder
    r = sum of v_k - n vbar.
 4. The trial log weight is t_k = clamp(lw_k + v_k - vbar - a_k), where a_k is
-   sgn(r) for the |r| lowest-numbered carriers in use and zero for the others.
+   sgn(r) for the \|r\| lowest-numbered carriers in use and zero for the others.
 5. The recentring shift is s = div(S, n) with S = sum of lw_k - sum of t_k,
    both sums over the carriers in use, and the remainder is r' = S - n s.
 6. The new log weight is lw_k = clamp(t_k + s + b_k), where b_k is sgn(r') for
-   the |r'| lowest-numbered carriers in use and zero for the others.
+   the \|r'\| lowest-numbered carriers in use and zero for the others.
 
 Every other carrier keeps its log weight. The weights are then normalized over
 the carriers enabled in the table in force, and a pass builds the next pulse
@@ -246,11 +249,15 @@ a clamp an update leaves the sum of the log weights of the carriers in use
 unchanged, and S and s of step 5 are zero. When the first clamp holds a
 carrier at a bound, steps 5 and 6 spread what the clamp removed over all
 carriers in use, and the second clamp keeps every log weight within the
-bounds. The sum is then kept exactly unless the shift pushes a carrier past a
-bound again, which can only happen while a carrier sits at a bound. Log
-weights start at zero and every commit keeps their mean to within one LSB, so
-with the reset values of FAIR_FLOOR and FAIR_CEILING the clamps act only when
-the weights of two carriers in use must differ by more than a factor of 256.
+bounds. The second clamp then takes back the held carrier's share of the
+shift, so the sum moves by that share, and the move stays after the carrier
+leaves the bound. Log weights start at zero, and each commit keeps their mean
+to within one LSB, so the mean can move by up to one LSB per commit. With the
+reset values of FAIR_FLOOR and FAIR_CEILING (plus and minus 4 in log2) and the
+mean at zero, the clamps act only when a carrier in use must lie more than 4
+from the mean. With n carriers in use and one of them apart from the others,
+that is a weight ratio above 2^(4n/(n - 1)), which is 256 for two carriers, 64
+for three and 40 for four.
 
 Commit
 ======

@@ -96,6 +96,7 @@ fair_swap          EVM-to-budget spread per window after a move and a budget cha
 fair_corners       Quiet window, zero power, missing report, new and single carriers,
                    a window with D above zero and F zero, and an empty band
 fair_drift         Mean log weight of the carriers in use through power steps
+fair_mean          Log weights in use keep their sum beside a silent carrier
 proto_release      Prototype slot released once a moved carrier's table is in force
 fair_estimate      EVM estimate against measured EVM: band-filling, single carriers
                    of 60 and 20 MHz, and a carrier moved at a swap
@@ -119,7 +120,18 @@ bin phases, on shared edges and at the band edge. The loop tests recompute F
 and F_k of a window from its own differences by the block rule, and
 ``loop_band_quiet``, ``loop_empty_band`` and ``loop_band_timing`` check a
 window with D above zero and F zero, an empty band and an update that waits
-for F.
+for F. ``control_hand`` works the controller through hand cases, among them
+remainders of the mean move and of the recentring shift that go to the
+lowest-numbered carriers in use, and compares it with a restatement of steps 1
+to 6 on random cases. ``control_noise`` closes the loop of the section Loop
+dynamics with the reset values of FAIR_STEP, FAIR_FLOOR and FAIR_CEILING. Each
+rho_k follows the log weights of two updates earlier with gain 2, plus an
+offset of half a unit per carrier and Gaussian noise of 0.05 to 0.2 dB, on a
+fixed seed. It runs 2 x 10^6 updates with two carriers in use and 4 x 10^6 each
+with three and four, checks that no clamp acts, that no update changes the sum
+of the log weights and that the mean is zero at the end. The same loop with
+both remainders dropped runs beside it on the same noise and must move its
+mean by at least 512 LSB, which shows that the check detects a walking mean.
 
 *****************
 Runs and verdicts
@@ -260,6 +272,24 @@ leaves to the test.
   three updates after its recovery. At window 17 A leads B by at least 279 LSB
   of CAR_LOGW in the large build and 1453 LSB in the small build, on the
   test seed and the ten sweep seeds.
+* fair_mean sets four carriers of equal power and budget 0x1000, 100 MHz wide
+  in the large build and 80 MHz in the small one, centred at
+  -0.36 Fs + w/2 + k (0.72 Fs - w)/3, with the threshold 7 dB above the RMS,
+  DP_GUARD 64 and the weight-loop registers at reset. One commit from reset
+  places every log weight at zero. It runs 38 windows of 8192 beats, each
+  report 300 cycles after the end of its window. Carrier 3 always reports zero
+  power, carriers 0 and 1 report a tenth of their power for windows 7 to 12
+  and carrier 1 alone for windows 13 to 18, and the plan repeats from window
+  25. CAR_LOGW is read after every update, and the sum over carriers 0 to 2
+  must stay zero unless a clamp can act, which the test decides from steps 1
+  to 3 with the model's rho_k. No clamp acts on the test seed.
+* With the log weights in use summing to zero and carrier 3 at zero, the
+  exact weight of carrier 3 is at most 2^15 by convexity, and it equals 2^15
+  only while the others are equal. Every multiply of step 3 of the
+  normalization is off by at most one LSB, so each share is within 11 of its
+  exact value and T within 33. CAR_WEIGHT of carrier 3 may therefore exceed
+  2^15 by at most 10 while the largest log weight is below 2048 and by at
+  most 19 otherwise, and fair_mean checks these bounds.
 * The quiet window of the band corners in fair_corners holds one spike on the
   record scaled by 1/16. The 32 samples on each side of the spike are set to
   zero, so that its two interpolated neighbours are equal and the correction

@@ -64,6 +64,10 @@ module kcf_fair_loop_dp #(
   localparam int unsigned MOVE_W = 20;
   localparam int unsigned CYC_W = LOOP_CYC_W;
 
+  // The remainder of a division by n is below n in magnitude, so its low bits
+  // hold it whole.
+  localparam int unsigned REM_W = COUNT_W + 1;
+
   localparam int unsigned BUDGET_OP = 2;
 
   localparam logic signed [VAL_W-1:0] COMMON_OFFSET = VAL_W'(((CFG.lanes == 2) ? 1 : 0) << 16);
@@ -106,6 +110,17 @@ module kcf_fair_loop_dp #(
       COEF_MINUS, COEF_MINUS2: return split_add(sum, term, 1'b1);
       default:                 return split_settle(sum);
     endcase
+  endfunction
+
+  // Shifts and adds, low bits only
+  function automatic logic [REM_W-1:0] times_count(logic [REM_W-1:0] value,
+                                                   logic [COUNT_W:0] count);
+    logic [REM_W-1:0] product;
+    product = '0;
+    for (int i = 0; i < REM_W; i++) begin
+      if (count[i]) product = product + (value << i);
+    end
+    return product;
   endfunction
 
   function automatic logic [LOGW_W-1:0] clamp(logic signed [CLAMP_W-1:0] value,
@@ -156,18 +171,35 @@ module kcf_fair_loop_dp #(
   logic signed  [    VAL_W-1:0]             recentre_q;
   logic signed  [  CLAMP_W-1:0]             trial_q;
   logic         [   LOGW_W-1:0]             clamped_q;
+  logic         [  COUNT_W-1:0]             spread_left_q;
+  logic                                     spread_sign_q;
 
   logic signed  [    VAL_W-1:0]             rho;
   logic signed  [    VAL_W-1:0]             scaled_logw;
   logic signed  [   LOGW_W-1:0]             floor_lw;
   logic signed  [   LOGW_W-1:0]             ceiling_lw;
   logic signed  [    VAL_W-1:0]             estimate;
+  logic         [    REM_W-1:0]             quotient_times_n;
+  logic signed  [    REM_W-1:0]             remainder;
+  logic         [  COUNT_W-1:0]             remainder_size;
+  logic                                     spread;
+  logic signed  [  CLAMP_W-1:0]             spread_lsb;
 
   assign rho = first_q[carrier];
   assign scaled_logw = VAL_W'(signed'(logw_q[carrier])) <<< 6;
   assign floor_lw = signed'(fairctl_q.floor_lw);
   assign ceiling_lw = signed'(fairctl_q.ceiling_lw);
   assign estimate = work_q >>> 8;
+
+  // Remainder of the division in its result cycle
+  assign quotient_times_n = times_count(div_quotient[REM_W-1:0], div_denominator);
+  assign remainder = div_numerator[REM_W-1:0] - quotient_times_n;
+  assign remainder_size = COUNT_W'((remainder < 0) ? -remainder : remainder);
+
+  // One LSB of the remainder per carrier in use, lowest first
+  assign spread = (phase inside {U_TRIAL, U_FINAL}) && cyc == '0 && used_q[carrier]
+                && spread_left_q != '0;
+  assign spread_lsb = !spread ? '0 : spread_sign_q ? -CLAMP_W'(1) : CLAMP_W'(1);
 
   always_comb begin
     div_numerator   = sum_first_q.value;
@@ -220,6 +252,8 @@ module kcf_fair_loop_dp #(
       recentre_q     <= '0;
       trial_q        <= '0;
       clamped_q      <= '0;
+      spread_left_q  <= '0;
+      spread_sign_q  <= 1'b0;
     end else if (start_commit || start_update) begin
       fairctl_q      <= fairctl;
       used_q         <= used;
@@ -238,11 +272,13 @@ module kcf_fair_loop_dp #(
       sum_first_q    <= '0;
       sum_second_q   <= '0;
       range_found_q  <= 1'b0;
+      spread_left_q  <= '0;
     end else begin
       acc_first_q  <= split_settle(acc_first_q);
       acc_second_q <= split_settle(acc_second_q);
       sum_first_q  <= split_settle(sum_first_q);
       sum_second_q <= split_settle(sum_second_q);
+      if (spread) spread_left_q <= spread_left_q - 1'b1;
 
       unique case (phase)
 
@@ -328,6 +364,10 @@ module kcf_fair_loop_dp #(
               sum_first_q  <= '0;
               sum_second_q <= '0;
             end
+            if (phase inside {U_DIV_MOVE, U_DIV_SHIFT}) begin
+              spread_left_q <= remainder_size;
+              spread_sign_q <= remainder < 0;
+            end
           end
         end
 
@@ -336,7 +376,7 @@ module kcf_fair_loop_dp #(
           unique case (cyc)
             CYC_W'(0): begin
               trial_q <= CLAMP_W'(signed'(logw_q[carrier])) + CLAMP_W'(second_q[carrier])
-                       - CLAMP_W'(quotient_q);
+                       - CLAMP_W'(quotient_q) - spread_lsb;
             end
             CYC_W'(1): clamped_q <= clamp(trial_q, floor_lw, ceiling_lw);
             default: begin
@@ -352,7 +392,7 @@ module kcf_fair_loop_dp #(
         // Recentring shift, clamped again
         U_FINAL: begin
           if (cyc == '0) begin
-            trial_q <= CLAMP_W'(first_q[carrier]) + CLAMP_W'(quotient_q);
+            trial_q <= CLAMP_W'(first_q[carrier]) + CLAMP_W'(quotient_q) + spread_lsb;
           end else if (used_q[carrier]) begin
             logw_q[carrier] <= clamp(trial_q, floor_lw, ceiling_lw);
           end
@@ -441,6 +481,50 @@ module kcf_fair_loop_dp #(
 
   a_full_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) full && phase != LOOP_IDLE |-> used_count_q >= COUNT_W'(2));
+
+  a_remainder_below :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    div_result && phase inside {U_DIV_MOVE, U_DIV_SHIFT} |-> remainder_size < used_count_q);
+
+  a_remainder_spent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phase inside {U_DIV_SHIFT, LOOP_DONE} |-> spread_left_q == '0);
+
+  // Sum of the log weights in use before the update, and whether the second
+  // clamp held a carrier
+  function automatic logic signed [SUM_W-1:0] in_use_sum(logic [CARRIERS-1:0][LOGW_W-1:0] weights,
+                                                         logic [CARRIERS-1:0] mask);
+    logic signed [SUM_W-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < CARRIERS; k++) begin
+      if (mask[k]) sum = sum + SUM_W'(signed'(weights[k]));
+    end
+    return sum;
+  endfunction
+
+  logic signed [SUM_W-1:0] start_sum_q;
+  logic signed [SUM_W-1:0] end_sum;
+  logic                    final_clamp_q;
+  logic                    final_clamped;
+
+  assign end_sum = in_use_sum(logw_q, used_q);
+  assign final_clamped = CLAMP_W'(signed'(clamp(trial_q, floor_lw, ceiling_lw))) != trial_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_sum_q   <= '0;
+      final_clamp_q <= 1'b0;
+    end else if (start_commit || start_update) begin
+      start_sum_q   <= in_use_sum(logw, used);
+      final_clamp_q <= 1'b0;
+    end else if (phase == U_FINAL && cyc != '0 && used_q[carrier] && final_clamped) begin
+      final_clamp_q <= 1'b1;
+    end
+  end
+
+  a_sum_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phase == LOOP_DONE && full && !final_clamp_q |-> end_sum == start_sum_q);
 `endif
 
 endmodule

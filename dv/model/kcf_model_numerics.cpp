@@ -407,7 +407,7 @@ std::vector<int16_t> control(const std::vector<int16_t>& log_weight,
   }
   if (users < 2) return next;
 
-  // Moves about the midpoint, with their mean removed
+  // Moves about the midpoint
   const int64_t middle = (high + low) >> 1;
   std::vector<int64_t> move(count, 0);
   int64_t move_sum = 0;
@@ -418,21 +418,38 @@ std::vector<int16_t> control(const std::vector<int16_t>& log_weight,
     move[k] = -((int64_t{step} * error + (int64_t{1} << 15)) >> 16);
     move_sum += move[k];
   }
-  const int64_t mean_move = divide(move_sum, users);
 
-  // Trial weights, then the recentring shift
+  // Mean move removed, its remainder one LSB each to the lowest-numbered
+  // carriers in use
+  const int64_t mean_move = divide(move_sum, users);
+  int64_t remainder = move_sum - users * mean_move;
   std::vector<int64_t> trial(count, 0);
   int64_t old_sum = 0;
   int64_t trial_sum = 0;
   for (size_t k = 0; k < count; ++k) {
     if (!in_use[k]) continue;
-    trial[k] = limits.clamp(int64_t{log_weight[k]} + move[k] - mean_move);
+    int64_t give = 0;
+    if (remainder != 0) {
+      give = remainder > 0 ? 1 : -1;
+      remainder -= give;
+    }
+    trial[k] = limits.clamp(int64_t{log_weight[k]} + move[k] - mean_move - give);
     old_sum += log_weight[k];
     trial_sum += trial[k];
   }
-  const int64_t shift = divide(old_sum - trial_sum, users);
+
+  // Recentring shift, its remainder given back in the same way
+  const int64_t lost = old_sum - trial_sum;
+  const int64_t shift = divide(lost, users);
+  int64_t rest = lost - users * shift;
   for (size_t k = 0; k < count; ++k) {
-    if (in_use[k]) next[k] = static_cast<int16_t>(limits.clamp(trial[k] + shift));
+    if (!in_use[k]) continue;
+    int64_t give = 0;
+    if (rest != 0) {
+      give = rest > 0 ? 1 : -1;
+      rest -= give;
+    }
+    next[k] = static_cast<int16_t>(limits.clamp(trial[k] + shift + give));
   }
   return next;
 }

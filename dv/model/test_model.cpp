@@ -4,6 +4,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 #include <climits>
 #include <cmath>
 #include <cstdio>
@@ -1576,36 +1577,43 @@ std::vector<int64_t> doc_control(const std::vector<int64_t>& lw, const std::vect
   auto clamp = [floor, ceiling](int64_t x) { return std::min(std::max(x, floor), ceiling); };
   int64_t high = INT64_MIN;
   int64_t low = INT64_MAX;
-  int64_t n = 0;
+  std::vector<size_t> users;
   for (size_t k = 0; k < lw.size(); ++k) {
     if (!use[k]) continue;
     high = std::max(high, rho[k]);
     low = std::min(low, rho[k]);
-    ++n;
+    users.push_back(k);
   }
+  const int64_t n = static_cast<int64_t>(users.size());
   if (n < 2) return lw;
   const int64_t c = (high + low) >> 1;
   std::vector<int64_t> v(lw.size(), 0);
   int64_t v_sum = 0;
-  for (size_t k = 0; k < lw.size(); ++k) {
-    if (!use[k]) continue;
+  for (size_t k : users) {
     const int64_t e = std::clamp<int64_t>((rho[k] - c) >> 5, -131072, 131071);
     v[k] = -((mu * e + 32768) >> 16);
     v_sum += v[k];
   }
+
+  // sgn(r) for the |r| lowest-numbered carriers in use
+  auto spread = [&users](int64_t r) {
+    std::vector<int64_t> part(users.size(), 0);
+    for (int64_t j = 0; j < std::abs(r); ++j) part[j] = r > 0 ? 1 : -1;
+    return part;
+  };
+  const int64_t vbar = v_sum / n;
+  const std::vector<int64_t> a = spread(v_sum - n * vbar);
   std::vector<int64_t> t = lw;
-  int64_t before = 0;
-  int64_t after = 0;
-  for (size_t k = 0; k < lw.size(); ++k) {
-    if (!use[k]) continue;
-    t[k] = clamp(lw[k] + v[k] - v_sum / n);
-    before += lw[k];
-    after += t[k];
+  int64_t big_s = 0;
+  for (size_t j = 0; j < users.size(); ++j) {
+    const size_t k = users[j];
+    t[k] = clamp(lw[k] + v[k] - vbar - a[j]);
+    big_s += lw[k] - t[k];
   }
+  const int64_t s = big_s / n;
+  const std::vector<int64_t> b = spread(big_s - n * s);
   std::vector<int64_t> next = lw;
-  for (size_t k = 0; k < lw.size(); ++k) {
-    if (use[k]) next[k] = clamp(t[k] + (before - after) / n);
-  }
+  for (size_t j = 0; j < users.size(); ++j) next[users[j]] = clamp(t[users[j]] + s + b[j]);
   return next;
 }
 
@@ -1704,6 +1712,23 @@ void test_control_hand() {
             std::vector<uint32_t>({117491, 4425, 9156}),
         "weights 117491, 4425, 9156");
 
+  // Moves of 0, 0 and -1 leave r = -1, which goes to carrier 0, so the
+  // new log weights 1, 0 and -1 keep the sum at zero
+  const std::vector<int16_t> one_back =
+      kcf::control({0, 0, 0}, {0, 0, 256}, {true, true, true}, 0x2000, limits);
+  check(one_back == std::vector<int16_t>({1, 0, -1}), "r = -1 goes to carrier 0");
+
+  // With carrier 0 out of use, r = -2 goes to carriers 1 and 2
+  const std::vector<int16_t> two_back =
+      kcf::control({100, 0, 0, 0}, {0, 0, 256, 256}, {false, true, true, true}, 0x2000, limits);
+  check(two_back == std::vector<int16_t>({100, 1, 0, -1}), "r = -2 goes to carriers 1 and 2");
+
+  // As the clamped case above with lw_0 = 8102: S = 1958, s = 652 and r' = 2,
+  // so carriers 0 and 1 take one LSB more, 8192 (clamped) and -1495
+  const std::vector<int16_t> shift_back =
+      kcf::control({8102, -100, 0}, {0, 16 << 16, 8 << 16}, {true, true, true}, 0x2000, limits);
+  check(shift_back == std::vector<int16_t>({8192, -1495, 652}), "r' = 2 goes to carriers 0 and 1");
+
   // One carrier in use does not move, and a ceiling below the floor wins
   const std::vector<int16_t> single =
       kcf::control({100, 0}, {5 << 16, 9 << 16}, {true, false}, 0x2000, limits);
@@ -1732,6 +1757,134 @@ void test_control_hand() {
     for (int k = 0; k < 4; ++k) {
       if (got[k] != want[k]) check(false, "controller differs from the restated recipe");
     }
+  }
+}
+
+// =============================================================================
+// Weight loop with noise
+// =============================================================================
+
+constexpr int64_t kLoopUpdates[3] = {2000000, 4000000, 4000000};  // 2, 3 and 4 in use
+constexpr int64_t kLoopGain    = 64;    // rho LSB per log weight LSB, gain 2
+constexpr int64_t kDriftLeast  = 512;   // mean move that the dropping rule must show
+constexpr int     kNoiseBits   = 12;    // unit normal table of 4096 draws
+
+// Steps 1 and 2 for a loop with every carrier in use
+void loop_moves(const std::vector<int64_t>& rho, int64_t mu, std::vector<int64_t>& v) {
+  const auto [low, high] = std::minmax_element(rho.begin(), rho.end());
+  const int64_t c = (*high + *low) >> 1;
+  for (size_t k = 0; k < rho.size(); ++k) {
+    const int64_t e = std::clamp<int64_t>((rho[k] - c) >> 5, -131072, 131071);
+    v[k] = -((mu * e + 32768) >> 16);
+  }
+}
+
+// Steps 3 to 6 with the remainders of both divisions dropped, the rule that
+// lets the mean walk
+void dropping_update(std::vector<int16_t>& lw, const std::vector<int64_t>& v,
+                     const kcf::LogLimits& limits) {
+  const int64_t n = static_cast<int64_t>(lw.size());
+  int64_t v_sum = 0;
+  for (int64_t move : v) v_sum += move;
+  std::array<int64_t, 8> t{};
+  int64_t lost = 0;
+  for (size_t k = 0; k < lw.size(); ++k) {
+    t[k] = limits.clamp(lw[k] + v[k] - v_sum / n);
+    lost += lw[k] - t[k];
+  }
+  for (size_t k = 0; k < lw.size(); ++k) {
+    lw[k] = static_cast<int16_t>(limits.clamp(t[k] + lost / n));
+  }
+}
+
+int64_t sum_of(const std::vector<int16_t>& lw) {
+  int64_t sum = 0;
+  for (int16_t value : lw) sum += value;
+  return sum;
+}
+
+// rho_k follows the log weights of two updates earlier with gain 2, plus its
+// own offset and Gaussian noise of 0.05 to 0.2 dB. The model's controller
+// runs the loop, and the same loop with the remainders dropped runs beside
+// it on the same noise.
+void test_control_noise() {
+  const kcf::LogLimits limits{-8192, 8192};  // FAIR_FLOOR and FAIR_CEILING at reset
+  const uint16_t mu = 0x2000;
+  const double lsb_per_db = std::log2(10.0) / 10.0 * 65536.0;
+  for (int n = 2; n <= 4; ++n) {
+    std::mt19937_64 random(kSeed + 10 + n);
+    std::normal_distribution<double> unit(0.0, 1.0);
+    std::vector<std::vector<int64_t>> table(n, std::vector<int64_t>(1 << kNoiseBits));
+    std::vector<int64_t> offset(n);
+    for (int k = 0; k < n; ++k) {
+      const double sigma = (0.05 + 0.15 * k / (n - 1)) * lsb_per_db;
+      for (int64_t& value : table[k]) value = std::llround(sigma * unit(random));
+      offset[k] = (int64_t{32} << 16) + k * (int64_t{1} << 15);
+    }
+
+    const std::vector<bool> use(n, true);
+    std::vector<int16_t> kept(n, 0);
+    std::vector<int16_t> kept_earlier(n, 0);
+    std::vector<int16_t> dropped(n, 0);
+    std::vector<int16_t> dropped_earlier(n, 0);
+    std::vector<int64_t> noise(n);
+    std::vector<int64_t> rho(n);
+    std::vector<int64_t> v(n);
+    int64_t clamped = 0;
+    int64_t moved = 0;
+    int64_t remainders = 0;
+    int64_t first_break = -1;
+    const int64_t updates = kLoopUpdates[n - 2];
+    for (int64_t update = 0; update < updates; ++update) {
+      uint64_t draw = random();
+      for (int k = 0; k < n; ++k) {
+        noise[k] = table[k][draw & ((1u << kNoiseBits) - 1)];
+        draw >>= kNoiseBits;
+      }
+
+      // Remainders kept, by the model
+      for (int k = 0; k < n; ++k) rho[k] = offset[k] + kLoopGain * kept_earlier[k] + noise[k];
+      loop_moves(rho, mu, v);
+      int64_t v_sum = 0;
+      for (int64_t move : v) v_sum += move;
+      bool inside = true;
+      for (int k = 0; k < n; ++k) {
+        const int64_t trial = kept[k] + v[k] - v_sum / n;
+        inside = inside && trial > limits.floor && trial < limits.ceiling;
+      }
+      if (!inside) ++clamped;
+      if (v_sum % n != 0) ++remainders;
+      const std::vector<int16_t> next = kcf::control(kept, rho, use, mu, limits);
+      if (next != kept) ++moved;
+      if (inside && sum_of(next) != sum_of(kept) && first_break < 0) first_break = update;
+      kept_earlier = kept;
+      kept = next;
+
+      // Remainders dropped
+      for (int k = 0; k < n; ++k) rho[k] = offset[k] + kLoopGain * dropped_earlier[k] + noise[k];
+      loop_moves(rho, mu, v);
+      dropped_earlier = dropped;
+      dropping_update(dropped, v, limits);
+    }
+
+    const std::string carriers = std::to_string(n) + " carriers";
+    check(clamped == 0, carriers + ": a clamp acted, so the loop does not test the sum alone");
+    check(moved > updates / 2 && remainders > updates / 1000,
+          carriers + ": too few moves with a remainder");
+    check(first_break < 0, carriers + ": update " + std::to_string(first_break) +
+                               " without a clamp changed the sum of the log weights");
+    check(sum_of(kept) == 0, carriers + ": mean log weight moved");
+    const int64_t drift = sum_of(dropped) / n;
+    check(std::llabs(drift) >= kDriftLeast,
+          carriers + ": dropping the remainders did not move the mean");
+    std::printf("  %d carriers, %lld updates (seed %llu): %lld with a remainder, log weights",
+                n, static_cast<long long>(updates),
+                static_cast<unsigned long long>(kSeed + 10 + n),
+                static_cast<long long>(remainders));
+    for (int16_t value : kept) std::printf(" %d", value);
+    std::printf(", mean %.4f, remainders dropped mean %.4f\n",
+                static_cast<double>(sum_of(kept)) / n / 2048.0,
+                static_cast<double>(sum_of(dropped)) / n / 2048.0);
   }
 }
 
@@ -2527,6 +2680,7 @@ int main() {
   run_case("log2", test_log2);
   run_case("estimate_hand", test_estimate_hand);
   run_case("control_hand", test_control_hand);
+  run_case("control_noise", test_control_noise);
   run_case("placement_hand", test_placement_hand);
   run_case("band_fft", test_band_fft);
   run_case("band_join", test_band_join);

@@ -996,4 +996,219 @@ void test_fair_drift(TestContext& context) {
   require(bench, recovered.log_weight[0] > recovered.log_weight[1], "A above B after A recovers");
 }
 
+// =============================================================================
+// fair_mean
+// =============================================================================
+
+namespace {
+
+constexpr int      kMeanWindows     = 38;
+constexpr int      kMeanSilent      = 3;     // reports zero power throughout
+constexpr int      kMeanInUse       = 3;     // carriers 0 to 2
+constexpr int      kMeanReportDelay = 300;   // cycles after the window's end
+constexpr uint32_t kMeanBudget      = 0x1000;
+constexpr double   kTenth           = 0.1;
+
+// Carriers whose report of window w gives a tenth of their power. The plan of
+// windows 7 to 18 repeats from window 25.
+std::vector<int> tenth_carriers(int window) {
+  const int phase = window >= 25 ? window - 18 : window;
+  if (phase >= 7 && phase <= 12) return {0, 1};
+  if (phase >= 13 && phase <= 18) return {1};
+  return {};
+}
+
+// Four equal carriers of the widest channel of the build, spread evenly over
+// -0.36 Fs to 0.36 Fs
+Setup mean_setup(Bench& bench) {
+  const double rate = bench.sample_rate();
+  const int width_mhz = bench.config().lanes == 2 ? 100 : 80;
+  const double width = width_mhz * 1e6;
+  Setup setup;
+  for (int k = 0; k < 4; ++k) {
+    CarrierSpec carrier =
+        carrier_at(width_mhz, -0.36 * rate + width / 2 + k * (0.72 * rate - width) / 3);
+    carrier.budget = kMeanBudget / 65536.0;
+    setup.carriers.push_back(carrier);
+  }
+  setup.threshold_db = 7.0;
+  setup.guard = 64;
+  return setup;
+}
+
+// Steps 1 to 3 of the controller, enough to tell whether a clamp can act:
+// with every lw_k + v_k - vbar strictly inside the bounds, the remainder LSB
+// keeps t_k inside as well, S is zero and step 6 clamps nothing either
+bool clamp_free(const std::vector<int16_t>& log_weight, const std::vector<int64_t>& rho,
+                const std::vector<bool>& in_use, int64_t step, int64_t floor, int64_t ceiling) {
+  int64_t high = INT64_MIN;
+  int64_t low = INT64_MAX;
+  int64_t count = 0;
+  for (size_t k = 0; k < in_use.size(); ++k) {
+    if (!in_use[k]) continue;
+    high = std::max(high, rho[k]);
+    low = std::min(low, rho[k]);
+    ++count;
+  }
+  if (count < 2) return true;
+  const int64_t middle = (high + low) >> 1;
+  std::vector<int64_t> move(in_use.size(), 0);
+  int64_t move_sum = 0;
+  for (size_t k = 0; k < in_use.size(); ++k) {
+    if (!in_use[k]) continue;
+    const int64_t error = std::clamp<int64_t>((rho[k] - middle) >> 5, -131072, 131071);
+    move[k] = -((step * error + 32768) >> 16);
+    move_sum += move[k];
+  }
+  for (size_t k = 0; k < in_use.size(); ++k) {
+    if (!in_use[k]) continue;
+    const int64_t trial = log_weight[k] + move[k] - divide(move_sum, count);
+    if (trial <= floor || trial >= ceiling) return false;
+  }
+  return true;
+}
+
+// Largest CAR_WEIGHT of the silent carrier above 2^15 that the rounding of
+// the normalization allows while the log weights in use sum to zero. Every
+// multiply of step 3 is off by at most one LSB, with K_i rounded, so e_k of
+// a carrier below the largest is within 11 of its exact share s_k, and T is
+// within 33 of its exact value T'. Then w_3 <= 2^17 (s_3 + 11) / (T' - 33) +
+// 1/2. The exact share s_3 / T' is at most 1/4 by convexity, and T' >= 2^17,
+// or T' >= 4 s_3 > 2^18 when the largest log weight M is below 2048. The
+// bound is therefore 10 for M below 2048 and 19 otherwise.
+int64_t silent_weight_margin(const std::vector<int16_t>& log_weight) {
+  const int16_t largest = *std::max_element(log_weight.begin(), log_weight.end());
+  return largest < kLogWeightOne ? 10 : 19;
+}
+
+}  // namespace
+
+void test_fair_mean(TestContext& context) {
+  Bench& bench = context.bench;
+  bench.reset();
+  const kcf::Config& config = bench.config();
+  const Setup setup = mean_setup(bench);
+  Scenario scenario(context, setup);
+  Traffic traffic;
+  traffic.report_delay_min = kMeanReportDelay;
+  traffic.report_delay_max = kMeanReportDelay;
+  bench.set_traffic(traffic);
+
+  // One commit from reset places every log weight at zero
+  scenario.configure();
+  const LoopState placed = read_loop(bench);
+  for (int k = 0; k < 4; ++k) {
+    if (placed.log_weight[k] != 0 || placed.weight[k] != kWeightOne / 4) {
+      bench.fail("commit from reset: " + describe(placed) + ", expected log weights 0 and " +
+                 "weights 2^15");
+    }
+  }
+  const int64_t step = bench.read(reg::kFairStep) & 0xFFFF;
+  const int64_t floor = static_cast<int16_t>(bench.read(reg::kFairFloor));
+  const int64_t ceiling = static_cast<int16_t>(bench.read(reg::kFairCeiling));
+
+  for (int w = 0; w < kMeanWindows; ++w) {
+    if (w > 0) {
+      scenario.silence_next_report(kMeanSilent);
+      for (int k : tenth_carriers(w - 1)) scenario.scale_next_report(k, kTenth);
+    }
+    scenario.queue_window(kWindowBeats);
+  }
+
+  // Every check of a window is noted, and the test fails at its end, so that
+  // one run shows each window that breaks the rule
+  std::vector<std::string> faults;
+  auto fault = [&](int w, const std::string& text) {
+    faults.push_back("window " + std::to_string(w) + ": " + text);
+    bench.note("window " + std::to_string(w) + ": " + text);
+  };
+
+  std::vector<LoopState> states;
+  std::vector<uint64_t> read_begin;
+  std::vector<uint64_t> read_end;
+  int64_t expected_sum = 0;
+  int clamps = 0;
+  int64_t highest = INT64_MIN;
+  int64_t lowest = INT64_MAX;
+  for (int w = 0; w < kMeanWindows; ++w) {
+    scenario.run_to(scenario.marker_beats()[w] + kSnapshotBeats);
+    read_begin.push_back(bench.cycle());
+    states.push_back(window_snapshot(bench, w));
+    read_end.push_back(bench.cycle());
+    const LoopState& state = states.back();
+    int64_t sum = 0;
+    for (int k = 0; k < kMeanInUse; ++k) sum += state.log_weight[k];
+    bench.note("window " + std::to_string(w) + ": " + describe(state) + ", sum " +
+               std::to_string(sum));
+    if (w == 0) continue;
+
+    // The update of the window before, in the model's numbering, must have
+    // moved the weights, shown them before this read and after the last one
+    const kcf::UpdateRecord* update = nullptr;
+    for (const kcf::UpdateRecord& record : bench.model().updates()) {
+      if (!record.commit && record.measured_window == static_cast<uint64_t>(w)) update = &record;
+    }
+    const uint64_t shown =
+        update == nullptr ? 0 : update->start_cycle + 180 + 99 * config.carriers;
+    if (update == nullptr || !update->started || !update->moved || update->abandoned ||
+        shown > read_begin[w] || shown <= read_end[w - 1]) {
+      bench.fail("window " + std::to_string(w) + ": no update of window " +
+                 std::to_string(w - 1) + " that moved the weights between the reads");
+    }
+    std::vector<bool> in_use(config.carriers, false);
+    for (int k = 0; k < config.carriers; ++k) in_use[k] = update->measured.at(k);
+    for (int k = 0; k < config.carriers; ++k) {
+      if (in_use[k] != (k < kMeanInUse)) {
+        bench.fail("window " + std::to_string(w) + ": carrier " + std::to_string(k) +
+                   (in_use[k] ? " in use" : " not in use"));
+      }
+    }
+    expect_flags(bench, state, reg::kFlagZeroPower, w);
+
+    // Sum of the log weights in use, zero after the commit and kept by every
+    // update without a clamp
+    if (clamp_free(states[w - 1].log_weight, update->rho, in_use, step, floor, ceiling)) {
+      if (sum != expected_sum) {
+        fault(w, "sum of CAR_LOGW of carriers 0 to 2 is " + std::to_string(sum) + ", expected " +
+                     std::to_string(expected_sum));
+      }
+    } else {
+      ++clamps;
+      expected_sum = sum;
+      bench.note("window " + std::to_string(w) + ": a clamp can act, sum " + std::to_string(sum) +
+                 " taken as the new reference");
+    }
+
+    // The silent carrier keeps log weight 0 and at most a quarter of the pulse
+    const int64_t silent = state.weight[kMeanSilent];
+    highest = std::max(highest, silent);
+    lowest = std::min(lowest, silent);
+    if (state.log_weight[kMeanSilent] != 0) {
+      fault(w, "CAR_LOGW of carrier 3 is " + std::to_string(state.log_weight[kMeanSilent]));
+    }
+    const int64_t margin = silent_weight_margin(state.log_weight);
+    if (silent > kWeightOne / 4 + margin) {
+      fault(w, "CAR_WEIGHT of carrier 3 is " + hex(silent, 5) + ", more than 2^15 + " +
+                   std::to_string(margin));
+    }
+  }
+  scenario.run_windows();
+  scenario.finish();
+
+  char text[160];
+  std::snprintf(text, sizeof text,
+                "%d windows, %d updates where a clamp can act, CAR_WEIGHT of carrier 3 from "
+                "2^15 %+lld to 2^15 %+lld",
+                kMeanWindows, clamps, static_cast<long long>(lowest - kWeightOne / 4),
+                static_cast<long long>(highest - kWeightOne / 4));
+  bench.note(text);
+  const LoopState& split = states[13];
+  require(bench, split.log_weight[0] < split.log_weight[2] &&
+                     split.log_weight[1] < split.log_weight[2],
+          "carriers 0 and 1 below carrier 2 after their tenth reports");
+  if (!faults.empty()) {
+    bench.fail(std::to_string(faults.size()) + " failed checks, the first in " + faults.front());
+  }
+}
+
 }  // namespace kcf_tb

@@ -177,15 +177,22 @@ std::vector<uint32_t> Scenario::report(size_t begin_sample,
   return powers;
 }
 
+void Scenario::scale_next_report(int carrier, double factor) {
+  if (report_scale_.empty()) report_scale_.assign(bench_.config().carriers, 1.0);
+  report_scale_.at(carrier) *= factor;
+}
+
 void Scenario::queue_window(uint64_t beats) {
   const int lanes = bench_.config().lanes;
   ensure_samples((next_beat_ + beats + 1) * lanes);
   std::vector<uint32_t> powers;
   if (!marker_beats_.empty() && !skip_report_) {
     powers = report(marker_beats_.back() * lanes, next_beat_ * lanes);
-    if (silenced_carrier_ >= 0) powers.at(silenced_carrier_) = 0;
+    for (size_t k = 0; k < report_scale_.size(); ++k) {
+      powers[k] = static_cast<uint32_t>(std::nearbyint(powers[k] * report_scale_[k]));
+    }
   }
-  silenced_carrier_ = -1;
+  report_scale_.clear();
   skip_report_ = false;
   marker_beats_.push_back(next_beat_);
   bench_.send(beat_word(next_beat_), true, powers.empty() ? nullptr : &powers);

@@ -1283,6 +1283,7 @@ const std::vector<TestCase>& test_list() {
       {"fair_swap", 2323, test_fair_swap},
       {"fair_corners", 2424, test_fair_corners},
       {"fair_drift", 2525, test_fair_drift},
+      {"fair_mean", 2535, test_fair_mean},
       {"proto_release", 2626, test_proto_release},
       {"fair_estimate", 2727, test_fair_estimate},
       {"papr_mixed", 2727, test_papr_mixed},

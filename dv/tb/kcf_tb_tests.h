@@ -76,7 +76,8 @@ class Scenario {
   void queue_window(uint64_t beats);
   void queue_beats(uint64_t beats);
   void queue_flush();
-  void silence_next_report(int carrier) { silenced_carrier_ = carrier; }
+  void silence_next_report(int carrier) { scale_next_report(carrier, 0.0); }
+  void scale_next_report(int carrier, double factor);
   void skip_next_report() { skip_report_ = true; }
   uint64_t queued_beats() const { return next_beat_; }
   const std::vector<uint64_t>& marker_beats() const { return marker_beats_; }
@@ -99,7 +100,7 @@ class Scenario {
   uint64_t next_beat_ = 0;
   std::vector<uint64_t> marker_beats_;
   size_t statistics_read_ = 0;
-  int silenced_carrier_ = -1;
+  std::vector<double> report_scale_;  // per carrier, next report only
   bool skip_report_ = false;
 
   void poll_statistics();
@@ -199,6 +200,7 @@ void test_fair_backpressure(TestContext& context);
 void test_fair_swap(TestContext& context);
 void test_fair_corners(TestContext& context);
 void test_fair_drift(TestContext& context);
+void test_fair_mean(TestContext& context);
 void test_proto_release(TestContext& context);
 void test_fair_estimate(TestContext& context);
 void estimate_fairness(TestContext& context);

@@ -203,21 +203,29 @@ inline UpdateOut update(const UpdateIn& in) {
   }
   const int64_t move_mean = mean(move_sum, used);
 
-  // Clamp, recentre, clamp
+  // Remainder of the mean move, one LSB each from the lowest carrier in use
   const Controls& ctl = in.controls;
   std::vector<int64_t> trial(carriers, 0);
   int64_t before = 0;
   int64_t after = 0;
+  int64_t left = move_sum - used * move_mean;
   for (size_t k = 0; k < carriers; k++) {
     if (!out.in_use[k]) continue;
-    trial[k] = clamp_logw(in.logw[k] + move[k] - move_mean, ctl.floor_lw, ctl.ceiling_lw);
+    const int64_t lsb = left > 0 ? 1 : (left < 0 ? -1 : 0);
+    left -= lsb;
+    trial[k] = clamp_logw(in.logw[k] + move[k] - move_mean - lsb, ctl.floor_lw, ctl.ceiling_lw);
     before += in.logw[k];
     after += trial[k];
   }
+
+  // Recentring shift and its remainder
   const int64_t shift = mean(before - after, used);
+  left = before - after - used * shift;
   for (size_t k = 0; k < carriers; k++) {
     if (!out.in_use[k]) continue;
-    out.logw[k] = clamp_logw(trial[k] + shift, ctl.floor_lw, ctl.ceiling_lw);
+    const int64_t lsb = left > 0 ? 1 : (left < 0 ? -1 : 0);
+    left -= lsb;
+    out.logw[k] = clamp_logw(trial[k] + shift + lsb, ctl.floor_lw, ctl.ceiling_lw);
   }
 
   const Weights w = normalize(out.logw, in.in_force, in.in_force);
