@@ -270,7 +270,14 @@ and cycle that kcf_fair_loop presents. Its sums are split in the same way, a
 logarithm of every op after the first of a carrier starts in the last cycle of
 the op before, so each log sum has settled when it is read. The divider works
 on 28-bit sums, which hold every reachable carrier sum, and starts four cycles
-into its phase. None of this moves a result or an event by a cycle.
+into its phase. In the cycle in which the quotient of a weight step arrives,
+kcf_fair_loop_dp takes the remainder as the numerator less n times the
+quotient, with the product formed by shifts and adds. The remainder is smaller
+than n in magnitude, so the low five bits (four in the small build) hold it
+exactly. A counter then gives one LSB of it to each of the lowest-numbered
+carriers in use until none is left, as a fourth term of the adder that forms
+the trial or the new log weight. None of this moves a result or an event by a
+cycle.
 
 Band estimate
 =============
@@ -375,3 +382,12 @@ The delay line memories are not reset, and the output slice is masked until
 input beat 0 reaches it, so no unwritten word is ever output. The input delay
 of the energy measurement is read only for output beats, so it is never read
 before it is written either.
+
+The pulse memories are written only by a pass, which writes every word that a
+generator reads, and reset leaves both banks invalid. A word spoilt by a reset
+is therefore never read. The prototype memory keeps its contents for the next
+commit. Its enable comes from two reset flops, the fetch flag of kcf_synth and
+the request valid of kcf_regs, while the select, write flag, address and data
+come from flops without reset. A reset can then cut a register write short,
+which leaves only the addressed word unspecified, but it never writes another
+word.

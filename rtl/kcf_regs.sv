@@ -556,8 +556,10 @@ module kcf_regs #(
   // ---------------------------------------------------------------------------
 
   logic proto_addr_write;
+  logic proto_issue;
 
   assign proto_addr_write = write_done && addr_q == {REGION_CORE, ADDR_PROTO_ADDR};
+  assign proto_issue      = access_cycle && proto_q && !access_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -571,11 +573,43 @@ module kcf_regs #(
     end
   end
 
-  assign proto_req.valid = apb_state == APB_PROTO_REQ;
-  assign proto_req.write = write_q;
-  assign proto_req.slot  = proto_slot_q;
-  assign proto_req.word  = proto_word_q;
-  assign proto_req.wdata = wdata_q;
+  // ---------------------------------------------------------------------------
+  // Prototype request
+  // ---------------------------------------------------------------------------
+
+  // Only the request valid is reset. The write flag, word and data drive the
+  // RAM, and clearing them in a reset near a clock edge could write a mix of
+  // old and zero bits into another word.
+  logic                  request_valid_q;
+  logic                  request_write_q;
+  logic [SLOT_IDX_W-1:0] request_slot_q;
+  logic [    WORD_W-1:0] request_word_q;
+  logic [    DATA_W-1:0] request_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else if (proto_issue) begin
+      request_valid_q <= 1'b1;
+    end else if (proto_rsp.ready) begin
+      request_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (proto_issue) begin
+      request_write_q <= write_q;
+      request_slot_q  <= proto_slot_q;
+      request_word_q  <= proto_word_q;
+      request_wdata_q <= wdata_q;
+    end
+  end
+
+  assign proto_req.valid = request_valid_q;
+  assign proto_req.write = request_write_q;
+  assign proto_req.slot  = request_slot_q;
+  assign proto_req.word  = request_word_q;
+  assign proto_req.wdata = request_wdata_q;
 
   // ---------------------------------------------------------------------------
   // Control, commit and flags
@@ -885,6 +919,21 @@ module kcf_regs #(
   a_proto_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     proto_req.valid |-> 32'(proto_req.slot) < SLOTS);
+
+  // The request copy stands for the access state and the transfer registers
+  a_request_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    proto_req.valid == (apb_state == APB_PROTO_REQ));
+
+  a_request_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    proto_req.valid |-> proto_req.write == write_q && proto_req.slot == proto_slot_q &&
+      proto_req.word == proto_word_q && proto_req.wdata == wdata_q);
+
+  a_request_known :
+  assert property (@(posedge clk) disable iff (!rst_n) proto_req.valid |-> !$isunknown(
+      {proto_req.write, proto_req.slot, proto_req.word}
+  ));
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

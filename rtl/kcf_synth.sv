@@ -172,13 +172,24 @@ module kcf_synth #(
   logic [          1:0] seq_step_q;
   logic                 seq_closing;
   logic                 group_end;
-  logic                 fetch;
+  logic                 fetch_d;
+  logic                 fetch_q;
 
   assign seq_valid   = (state_q == BUILD_RUN);
   assign seq_closing = (seq_word_q == WORD_BITS'(CLOSE_WORD));
   assign group_end   = seq_closing ? seq_step_q[0] : (seq_step_q == 2'd3);
   assign pass_done   = seq_valid && seq_closing && group_end && (seq_carrier_q == last_q);
-  assign fetch       = seq_valid && (seq_step_q == 2'd0);
+  assign fetch_d     = (state_d == BUILD_RUN) && (!seq_valid || group_end);
+
+  // A fetch is step 0 of a group, so it follows a group end or the entry into
+  // BUILD_RUN. It is registered so that the port enable is a flop output.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_q <= 1'b0;
+    end else begin
+      fetch_q <= fetch_d;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,20 +223,21 @@ module kcf_synth #(
   logic                port_we;
   logic [PROTO_AW-1:0] port_addr;
   logic [        31:0] port_rdata;
+  logic                select_fetch_q;
 
-  always_comb begin
-    if (fetch) begin
-      port_en   = 1'b1;
-      port_we   = 1'b0;
-      port_addr = {slot_q[seq_carrier_q], seq_word_q};
-    end else begin
-      port_en   = proto_req.valid;
-      port_we   = proto_req.write;
-      port_addr = {proto_req.slot[SLOT_BITS-1:0], proto_req.word};
-    end
+  // The select and the request fields come from flops without reset, and the
+  // enable is an OR of two reset flops. A reset can then only drop the enable,
+  // and a write lands on its own word or not at all.
+  always_ff @(posedge clk) begin
+    select_fetch_q <= fetch_d;
   end
 
-  assign proto_rsp.ready = proto_req.valid && !fetch;
+  assign port_en = fetch_q || proto_req.valid;
+  assign port_we = !select_fetch_q && proto_req.write;
+  assign port_addr = select_fetch_q ? {slot_q[seq_carrier_q], seq_word_q}
+                                    : {proto_req.slot[SLOT_BITS-1:0], proto_req.word};
+
+  assign proto_rsp.ready = proto_req.valid && !fetch_q;
   assign proto_rsp.rdata = port_rdata;
 
   kcf_ram_1p #(
@@ -322,7 +334,25 @@ module kcf_synth #(
   assert property (@(posedge clk) disable iff (!rst_n) seq_valid |-> $stable(source));
 
   a_fetch_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch |=> !fetch);
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_q |=> !fetch_q);
+
+  // Prototype port
+  a_fetch_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_q == (seq_valid && seq_step_q == 2'd0));
+
+  a_select_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) select_fetch_q == fetch_q);
+
+  a_write_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_en && port_we |-> proto_rsp.ready && proto_req.write);
+
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    proto_req.valid && !proto_rsp.ready |=> proto_req.valid && $stable(
+      {proto_req.write, proto_req.slot, proto_req.word, proto_req.wdata}
+  ));
 
   a_proto_served :
   assert property (@(posedge clk) disable iff (!rst_n) proto_req.valid && !proto_rsp.ready |=> proto_rsp.ready);
