@@ -173,19 +173,24 @@ samples back, into the zero samples before the first beat. Those samples are
 never output, but the next iteration sees them as part of its input, exactly
 as it sees any other corrected sample.
 
-The prototype memory, the pulse memories and the input delay line of the
-energy measurement keep their contents through reset, but nothing reads them
-before they have been written after the reset. The block
-has one reset, so there is no reset of one part alone.
+The prototype memory keeps its contents through reset, and a commit after
+reset builds from them. A PROTO_DATA write whose transfer is in progress when
+reset is asserted may be lost, and the word that it addresses is then
+unspecified. Every other word keeps its contents. The pulse memories and the input delay line of the
+energy measurement keep their contents too, but nothing reads them before they
+have been written after the reset. The block has one reset, so there is no
+reset of one part alone.
 
 Flow control
 ============
 
-Both sample streams pass through two-entry register slices. The sample
-pipeline advances by one beat on every cycle in which the input slice holds a
-beat and the output slice has room, and it does nothing in any other cycle. A
-low ``m_axis_tready`` therefore stops the whole pipeline, and so does a missing
-input beat. The pipeline never inserts a bubble.
+Both sample streams pass through two-entry register slices. A slice accepts a
+beat whenever it holds fewer than two, and it offers its oldest beat whenever
+it holds one. The sample pipeline advances by one beat on every cycle in which
+the input slice holds a beat and the output slice holds fewer than two, and it
+does nothing in any other cycle. A low ``m_axis_tready`` therefore stops the
+whole pipeline, and so does a missing input beat. The pipeline never inserts a
+bubble.
 
 The latency is a constant of the build. Output beat j carries input beat j,
 and it enters the output slice on the pipeline step that consumes input beat
@@ -208,8 +213,9 @@ window's first beat has entered the block.
 A window must be at least 8192 beats long. A marker that arrives fewer than
 8192 beats after the marker that started the current window does not start a
 window. It is still copied to the output, and it sets the short window flag.
-The beats before the first marker after reset form a window with the controls
-and bank that reset gives, so no peak is accepted there.
+The first marker after reset always starts a window. The beats before it form
+a window with the controls and bank that reset gives, so no peak is accepted
+there.
 
 A window starts in the cycle in which its first beat enters the pipeline,
 which is at least one cycle after the ``s_axis`` handshake of that beat. At

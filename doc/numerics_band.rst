@@ -21,11 +21,11 @@ beats 256(h - 1) to 256h + 255 and completes on the push of beat 256h + 255.
 Blocks overlap by half, and beats before beat 0 count as zero, so block 0 is
 formed from beats 0 to 255 alone.
 
-Block h belongs to the window of beat 256h. The beats before the first window
-start after reset belong to no window, and the blocks whose beat 256h belongs
-to no window are discarded. A window of at least 256 beats therefore has at
-least one block, and its last block is the largest h with 256h before the
-first beat of the next window.
+Block h belongs to the window of beat 256h. For the band sums, the beats
+before the first window start after reset belong to no window, and the blocks
+whose beat 256h belongs to no window are discarded. A window of at least 256
+beats therefore has at least one block, and its last block is the largest h
+with 256h before the first beat of the next window.
 
 Fold
 ====
@@ -188,8 +188,8 @@ window, and it carries the sums of its blocks. Every other window that ends in
 the range has no block. Its done pulse carries zero in total, every band[k]
 and every empty[k].
 
-The first window start after reset ends no window, and no done pulse is given
-for it.
+The first window start after reset ends no window whose sums are formed, and
+no done pulse is given for it.
 
 Reset
 =====

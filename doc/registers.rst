@@ -22,8 +22,8 @@ Type    Meaning
 ======  ===========================================================================
 RO      Read only. A write returns ``pslverr`` and changes nothing.
 RW      Read and write.
-SH      Shadow, read and write. A write while the commit bit is set returns
-        ``pslverr`` and changes nothing.
+SH      Shadow, read and write. A write whose access cycle is a cycle in which
+        CTRL.COMMIT holds 1 returns ``pslverr`` and changes nothing.
 W1C     Read, and write 1 to clear a bit.
 W1S     Read, and write 1 to set a bit. Writing 0 has no effect.
 ======  ===========================================================================
@@ -129,11 +129,12 @@ Bit    Flag                Set when
 0      OVERRUN             A window started while a build was in progress
 1      MISSING_REPORT      A weight update found no complete power report
 2      ZERO_POWER          A report gave zero power for an enabled carrier
-3      PROTO_REFUSED       A prototype, energy or width write to a slot in use was
-                           refused
+3      PROTO_REFUSED       A prototype, energy or width write to a slot in use, or
+                           any PROTO_DATA access while PROTO_ADDR selects a slot
+                           beyond the build, was refused
 4      SIDEBAND_INDEX      A power report beat had a carrier index beyond the build
-5      SHORT_WINDOW        A marker entered the pipeline fewer than 8192 beats into
-                           a window
+5      SHORT_WINDOW        A marker entered the pipeline fewer than 8192 beats after
+                           the marker that started the window in progress
 6      QUIET_WINDOW        A weight update found no injected energy in its window,
                            or none in its band spectrum
 7      EMPTY_BAND          A weight update found an enabled carrier whose band holds
@@ -144,15 +145,14 @@ Commit
 ======
 
 Software writes the shadow registers (DP_ENABLE, DP_THRESHOLD, DP_GUARD,
-DP_LEVEL and the carrier table) and then writes 1 to CTRL.COMMIT. While the commit is
-pending, CTRL.COMMIT reads 1 and every write to a shadow register returns
-``pslverr``. The weights are normalized for the carriers enabled in the
-committed table, and the next pulse is built from that table, abandoning any
-build in progress. At the first window start after the pulse is complete, the
-committed controls, the committed table and the new pulse bank take effect
-together, and CTRL.COMMIT clears. A commit whose table has no enabled carrier
-needs no build. It takes effect at the next window start, and that window has
-no valid bank.
+DP_LEVEL and the carrier table) and then writes 1 to CTRL.COMMIT. While the
+commit is pending, CTRL.COMMIT reads 1, and shadow writes are refused (type
+SH). The weights are normalized for the carriers enabled in the committed
+table, and the next pulse is built from that table, abandoning any build in
+progress. At the first window start after the pulse is complete, the committed
+controls, the committed table and the new pulse bank take effect together, and
+CTRL.COMMIT clears. A commit whose table has no enabled carrier needs no build.
+It takes effect at the next window start, and that window has no valid bank.
 
 A write to DP_GUARD with bits 6 to 0 outside 4 to 64 returns ``pslverr``, and
 so does a write to DP_LEVEL with bits 15 to 0 above 0x8000. A
@@ -193,13 +193,14 @@ Statistics
 Each iteration counts, for every window, its accepted, merged and dropped
 peaks, and the last iteration counts the residual overs. The counts of one
 window are published together into the _LAST registers four pipeline steps
-after the first beat of the next window leaves the last iteration, and at the
-same moment they are
-added to the _TOTAL registers, which saturate at 2^32 - 1. WINDOW_COUNT
-increments at each publication and wraps at 2^32. The count of one window
-saturates at 2^32 - 1 like the totals. Writing 1 to CTRL.STATS_CLEAR clears every
-_TOTAL register and WINDOW_COUNT in the cycle of the write. The _LAST registers
-keep their values.
+after the step that moves the first beat of the next window into the output
+slice, and at the same moment they are added to the _TOTAL registers, which
+saturate at 2^32 - 1. WINDOW_COUNT increments at each publication and wraps at
+2^32. The window that reset starts ends at the first window start and is
+published like any other, with zero counts, and WINDOW_COUNT counts it. The
+count of one window saturates at 2^32 - 1 like the totals. Writing 1 to
+CTRL.STATS_CLEAR clears every _TOTAL register and WINDOW_COUNT in the cycle of
+the write. The _LAST registers keep their values.
 
 Simultaneous events
 ===================
@@ -224,6 +225,9 @@ takes an update's complete pulse              the request may abandon it
 A write of FAIR_STEP, FAIR_FLOOR or           The write is accepted, and the run reads the
 FAIR_CEILING and the start of an update or    value from before the write
 a commit placement
+A CTRL.COMMIT write and the window start      The write has no effect, and the commit bit
+that applies the pending commit, in the       clears
+write's access cycle
 ============================================  =================================================
 
 A commit whose CTRL write has its access cycle in cycle a is seen by every
