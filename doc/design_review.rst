@@ -479,3 +479,118 @@ B16 as faults and the rest as cases worked without a fault.
      - The held values keep 19 bits (256 x 38 bits per lane, two 128 x 64
        register files), and only the block value saturates to 18 bits.
      - The unit test of the band unit with saturating differences
+
+*******************************************************
+Weight update sum, prototype port and boundary hold
+*******************************************************
+
+Three changes were reviewed in the same way before their RTL: the weight
+update gives the remainders of its two divisions back to the carriers in use,
+the prototype memory port takes its write fields from flops without reset,
+and the layout constraints split hold at unit boundaries at a fixed time after
+the clock. Cases W1, W5 and W8 were found in the block and started the
+changes, and the others came from the review. The cases are listed in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Four carriers of equal power and budget, carrier 3 reporting zero
+       power, carriers 0 and 1 reporting a tenth in some windows. Steps 3 and
+       5 of the controller divide with truncation, so the sum of the log
+       weights in use reached -18 after window 24 in the large build, and
+       CAR_WEIGHT of carrier 3 read 0x08024.
+     - High
+     - The remainders of the mean move and the recentring shift go back, one
+       LSB each, to the lowest-numbered carriers in use, so an update without
+       a clamp keeps the sum exactly.
+     - ``fair_mean``, model self-tests control_hand and control_noise, unit
+       test of the weight loop
+   * - W2
+     - A carrier held at a bound by the first clamp. Its share of the
+       recentring shift is taken back by the second clamp, so the sum of the
+       log weights in use moves for good. Three carriers in use needing a
+       ratio of 128 and then equal weights leave a silent carrier with 34.6%
+       of the pulse instead of 25%.
+     - Medium
+     - None in the RTL. The specification states that a held carrier moves
+       the sum and that the move stays. A clamp acts only past the ratios of
+       W3 with the reset bounds. Listed as a known issue.
+     - Model self-test control_hand (clamp case)
+   * - W3
+     - The specification said that with the reset bounds the clamps act only
+       when two weights must differ by more than a factor of 256. With three
+       carriers in use one carrier reaches the bound at a ratio of 64.
+     - Low
+     - The specification gives the limit as a distance of 4 (log2) from the
+       mean and the ratio 2^(4n/(n - 1)).
+     - None (specification only)
+   * - W4
+     - Each commit keeps the mean log weight to within one LSB, and the
+       errors of many commits add up (0, 1, 1, 2, 3, 4 after six commits in
+       one case).
+     - Low
+     - The specification says that the mean can move by up to one LSB per
+       commit.
+     - None (specification only)
+   * - W5
+     - A reset that falls shortly before a clock edge while a PROTO_DATA
+       write is at the prototype memory port. Enable, write enable, address
+       and data came from flops that the reset cleared at once, so a wrong
+       word could be written into a slot in use.
+     - High
+     - The write flag, slot, word, data and the port select are copies in
+       flops without reset. Only the request valid and the fetch flag, whose
+       OR is the enable, are reset, so a reset can only drop the enable.
+     - Assertions of ``kcf_regs`` and ``kcf_synth`` in every test. No
+       simulation can place a reset inside a setup window.
+   * - W6
+     - Taking PROTO_ADDR itself out of reset would leave it at its old value
+       after a reset, so a PROTO_DATA write after reset would go to the old
+       word.
+     - High
+     - PROTO_ADDR keeps its reset. The port fields are separate copies,
+       loaded when the request is issued.
+     - ``regs`` and ``reset_mid``, which read every reset value
+   * - W7
+     - The outcome of a PROTO_DATA write whose transfer meets a reset was not
+       specified, and the enable can still fall inside the setup window of
+       the memory.
+     - Medium
+     - The Reset section of the interface specification says that such a
+       write may be lost and leaves the word it addresses unspecified.
+     - None (specification only)
+   * - W8
+     - The minimum input delay of the unit runs held 50 ps for logic in the
+       neighbouring unit that no run checked, and the minimum output delay of
+       -20 ps checked only a hold time after the ideal edge.
+     - Medium
+     - Hold at a boundary is split 25 ps after the clock edge at the flops,
+       with the minimum delays referred to the run's earliest and latest
+       flops (Kohima-CFR Synthesis, Timing and Layout, section Constraints).
+     - ``make pnr``, sign-off in each run's ``6_corners.rpt``
+   * - W9
+     - A first proposal set the minimum input delay to 123 ps and the minimum
+       output delay to -120 ps. The capturing side added the driving-cell
+       delay to its inputs and both sides assumed a clock-to-output and a
+       hold time that no run checked, so a boundary could fail hold by 2 ps
+       while both runs passed.
+     - Medium
+     - One split time on both sides, no driving cell and a 10 ps transition
+       on the minimum side of the inputs, and a minimum load of 0.5 fF on
+       the outputs, so the boundary keeps at least the sum of the two slacks.
+     - ``make pnr``
+   * - W10
+     - The layout results said that runs under the earlier constraints hold
+       under the present ones, which was never checked.
+     - Medium
+     - Each run names its constraints, and ``make pnr-report`` fails a run
+       that was not timed with the boundary constraints.
+     - ``make pnr-report``
