@@ -186,8 +186,8 @@ The cases of the second reading are listed in the table below.
      - One snapshot event mixes the statistics of two windows.
      - Medium
      - Every event carries its window, and the counts of a window are
-       published when the next window's first beat leaves the last
-       iteration.
+       published four pipeline steps after the step that moves the next
+       window's first beat into the output slice.
      - ``stats_windows`` and ``edge_cycles``
 
 ************************
