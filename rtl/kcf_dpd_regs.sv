@@ -61,7 +61,7 @@ module kcf_dpd_regs #(
   end
 
   // Fixed values
-  localparam logic [PDATA_W-1:0] ID_VALUE = 32'h4B44_5001;
+  localparam logic [PDATA_W-1:0] ID_VALUE = 32'h4B44_5002;
   localparam logic [PDATA_W-1:0] BUILD_VALUE = {16'd0, 4'(MAX_DELAY), 8'(BRANCHES), 4'(LANES)};
   localparam logic [PDATA_W-1:0] LATENCY_VALUE = PDATA_W'(DPD_LAT);
 

@@ -196,7 +196,7 @@
  * Reset values
  * ----------------------------------------------------------------------------- */
 
-#define KCF_DPD_ID_RESET                        0x4B445001u
+#define KCF_DPD_ID_RESET                        0x4B445002u
 #define KCF_DPD_LATENCY_RESET                   KCF_DPD_LATENCY_BEATS
 #define KCF_DPD_CTRL_RESET                      0x00000001u
 #define KCF_DPD_STATUS_RESET                    0x00000000u

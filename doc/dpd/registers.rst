@@ -89,7 +89,7 @@ Addresses of branches beyond the build are unmapped.
 ====================  ===================  ======  ============  ==============================================
 Address               Name                 Type    Reset         Content
 ====================  ===================  ======  ============  ==============================================
-0x0000                ID                   RO      0x4B445001    Block identification and version
+0x0000                ID                   RO      0x4B445002    Block identification and version
 0x0004                BUILD                RO      see below     Build parameters
 0x0008                LATENCY              RO      24            Latency in beats
 0x0010                CTRL                 RW      0x1           Bit 0 BYPASS, bit 1 TX_TAP
@@ -137,7 +137,7 @@ with zeros above, as any field does.
 Identification
 ==============
 
-ID reads 0x4B445001 and LATENCY reads the latency N of the build in beats. The
+ID reads 0x4B445002 and LATENCY reads the latency N of the build in beats. The
 BUILD register holds the build parameters in the fields of the table below.
 
 =======  =====================================

@@ -232,7 +232,7 @@ constexpr uint32_t kBranchDataDelayShift = 4;
 constexpr uint32_t kBranchEnvDelayShift  = 8;
 constexpr uint32_t kBranchMask           = 0x771;
 
-constexpr uint32_t kIdValue = 0x4B445001;
+constexpr uint32_t kIdValue = 0x4B445002;
 }  // namespace reg
 
 // =============================================================================
