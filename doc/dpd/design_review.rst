@@ -17,7 +17,9 @@ Method
 The architecture of the DPD actuator was read against the requirements before
 any RTL was written, and every fault that a concrete case could show was fixed
 in the architecture. Case D7 was found later in the design and fixed in the
-same way, and cases D8 to D10 came from a review of that fix. The cases are
+same way, and cases D8 to D10 came from a review of that fix. Case D11 was
+found in the block and fixed by a disarm command, and D12 came from the review
+of that change. The cases are
 listed in the table below, with the fix that the design carries and the test
 that covers it. Test names are those of the top-level DPD test list (``make
 dpd_test``), and every test runs in both builds.
@@ -72,4 +74,13 @@ D10   Arm with D0 = 300, capture, write D1 = 0, align      Minor     The interfa
       with write-back off. ALIGN_LAG is relative to 300,             are residuals against the settings of the arm and
       but no register shows 300 any more.                            that software composing them must keep those
                                                                      settings.
-====  ===================================================  ========  =====================================================  ====================================
+D11   Level trigger with CAP_LEVEL at 0xFFFF, then ARM.    Major     CMD.DISARM returns the unit from Armed or Capture to   capture_disarm_level,
+      No trigger ever comes, ARM keeps the same                      Idle with no done or aborting pulse and no count, and  capture_disarm_external,
+      settings, and every capture-setting write, window              a disarm wins over a trigger, a start, completion      capture_disarm_marker,
+      read and alignment is refused while armed, so only             and an abort in its cycle. The same holds for the      capture_disarm_level_lost,
+      a block reset, which disables the actuator, freed              external and marker sources and a level that the       capture_disarm_meets,
+      the capture unit.                                              signal no longer reaches.                              capture_disarm_random
+D12   A block without the disarm command takes a CMD       Minor     ID reads 0x4B445002, one version above the block       register_map
+      write of 0x20 as no command, so software cannot                without the command.
+      tell whether DISARM exists.
+====  ====================================
