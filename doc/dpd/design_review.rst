@@ -83,4 +83,4 @@ D11   Level trigger with CAP_LEVEL at 0xFFFF, then ARM.    Major     CMD.DISARM 
 D12   A block without the disarm command takes a CMD       Minor     ID reads 0x4B445002, one version above the block       register_map
       write of 0x20 as no command, so software cannot                without the command.
       tell whether DISARM exists.
-====  ====================================
+====  ===================================================  ========  =====================================================  ====================================
