@@ -70,7 +70,7 @@ D9    Settings rewritten after the capture, with the       Minor     None needed
       capture's own settings out of range for the                    out of range by the capture's settings (not found,     align_armed_settings and
       write-back (D0 = 1020, D1 = 1015), and the same                registers and valid kept), by the rewritten settings   align_armed_out_of_range
       with write-back off and then on.                               only (found), and write-back off then on.
-D10   Arm with D0 = 300, capture, write D1 = 0, align      Minor     The interface specification states that the results   None (specification only)
+D10   Arm with D0 = 300, capture, write D1 = 0, align      Minor     The interface specification states that the results    None (specification only)
       with write-back off. ALIGN_LAG is relative to 300,             are residuals against the settings of the arm and
       but no register shows 300 any more.                            that software composing them must keep those
                                                                      settings.
