@@ -66,8 +66,17 @@ module kcf_dpd_lut #(
   logic              pending_q;
   logic [PEND_W-1:0] pend_count_q;
   logic              shadow;
+  logic              write_bank_q;
 
   assign shadow = !active_bank_q;
+
+  // Table accesses take the shadow bank from a copy without reset, one cycle
+  // late, so that a reset near a clock edge cannot move a write into the
+  // bank in force. The bank changes only at an accepted swap, and no request
+  // comes in the response cycle after it.
+  always_ff @(posedge clk) begin
+    write_bank_q <= shadow;
+  end
 
   kcf_dpd_branch_t [         1:0][BRANCHES-1:0] settings_q;
   logic            [BRANCHES-1:0][         1:0] filled;
@@ -178,7 +187,7 @@ module kcf_dpd_lut #(
         .rst_n      (rst_n),
         .step       (step),
         .table_write(branch_write),
-        .write_bank (shadow),
+        .write_bank (write_bank_q),
         .write_entry(lut_req.entry),
         .write_comp (lut_req.comp),
         .write_value(write_value),
@@ -197,11 +206,13 @@ module kcf_dpd_lut #(
   // flops, because a read port over every flop of the tables would cost more
   // than the RAM.
   logic [MIRROR_ADDR_W-1:0] mirror_addr;
+  logic                     mirror_write;
   logic [       COEF_W-1:0] mirror_rdata;
 
   assign mirror_addr = MIRROR_ADDR_W'(
-      ((int'(shadow) * BRANCHES + int'(lut_req.branch)) * ENTRIES + int'(lut_req.entry)) * 2
+      ((int'(write_bank_q) * BRANCHES + int'(lut_req.branch)) * ENTRIES + int'(lut_req.entry)) * 2
       + int'(lut_req.comp));
+  assign mirror_write = lut_req.op == LUT_TABLE_WRITE;
 
   kcf_ram_1p #(
       .DEPTH(MIRROR_DEPTH),
@@ -209,7 +220,7 @@ module kcf_dpd_lut #(
   ) u_mirror (
       .clk  (clk),
       .en   (table_write || table_read),
-      .we   (table_write),
+      .we   (mirror_write),
       .addr (mirror_addr),
       .wdata(write_value),
       .rdata(mirror_rdata)
@@ -363,6 +374,23 @@ module kcf_dpd_lut #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !(rsp_table_q && read_written_q)
       || mirror_rdata == (read_comp_q ? read_word.q : read_word.i));
+
+  // Table writes
+  a_write_bank_current :
+  assert property (@(posedge clk) disable iff (!rst_n) lut_req.valid |-> write_bank_q == shadow);
+
+  a_table_write_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_write |-> lut_req.valid && lut_req.op == LUT_TABLE_WRITE && !pending_q);
+
+  a_mirror_write_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (table_write || table_read) && mirror_write |-> table_write);
+
+  a_write_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write |-> !$isunknown(
+      {write_bank_q, lut_req.branch, lut_req.entry, lut_req.comp}
+  ));
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

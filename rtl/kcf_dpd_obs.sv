@@ -289,19 +289,21 @@ module kcf_dpd_obs #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_en_q   <= 1'b0;
-      port_we_q   <= 1'b0;
-      port_addr_q <= '0;
-      tx_wdata_q  <= '0;
-      obs_wdata_q <= '0;
+      port_en_q <= 1'b0;
     end else begin
-      port_en_q   <= write_en || read_en;
-      port_we_q   <= write_en;
-      port_addr_q <= write_en ? write_addr : BEAT_ADDR_W'(rd_req.addr);
-      if (write_en) begin
-        tx_wdata_q  <= tx_write;
-        obs_wdata_q <= obs_write;
-      end
+      port_en_q <= write_en || read_en;
+    end
+  end
+
+  // Only the enable is reset. The last beat of a capture is stored while done
+  // is high, and a reset near a clock edge that cleared the write enable,
+  // address and data could then write a mix of bits into another word.
+  always_ff @(posedge clk) begin
+    port_we_q   <= write_en;
+    port_addr_q <= write_en ? write_addr : BEAT_ADDR_W'(rd_req.addr);
+    if (write_en) begin
+      tx_wdata_q  <= tx_write;
+      obs_wdata_q <= obs_write;
     end
   end
 
@@ -393,6 +395,26 @@ module kcf_dpd_obs #(
 
   a_rd_addr_known :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req.valid |-> !$isunknown(rd_req.addr));
+
+  // Capture RAM port
+  a_port_write_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) port_en_q && port_we_q |-> $past(
+      write_en
+  ) && port_addr_q == $past(
+      write_addr
+  ));
+
+  a_port_read_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) port_en_q && !port_we_q |-> $past(
+      read_en
+  ) && port_addr_q == $past(
+      BEAT_ADDR_W'(rd_req.addr)
+  ));
+
+  a_port_known :
+  assert property (@(posedge clk) disable iff (!rst_n) port_en_q |-> !$isunknown(
+      {port_we_q, port_addr_q}
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

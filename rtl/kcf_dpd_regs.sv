@@ -264,20 +264,30 @@ module kcf_dpd_regs #(
 
   // Decode, write data and the static checks are taken in the setup cycle,
   // so that the access cycle works from flops and the state of that cycle.
-  apb_state_e                         apb_state;
-  reg_e                               sel_q;
-  logic                               write_q;
-  logic            [     PDATA_W-1:0] wdata_q;
-  logic                               error_q;
-  logic            [BRANCH_IDX_W-1:0] branch_q;
-  logic            [ ENTRY_IDX_W-1:0] entry_q;
-  logic                               comp_q;
-  logic            [  CAP_ADDR_W-1:0] sample_q;
-  logic                               table_q;
-  kcf_dpd_lut_op_e                    lut_op_q;
-  logic                               capture;
+  apb_state_e                       apb_state;
+  reg_e                             sel_q;
+  logic                             write_q;
+  logic            [   PDATA_W-1:0] wdata_q;
+  logic                             error_q;
+  logic            [CAP_ADDR_W-1:0] sample_q;
+  kcf_dpd_lut_op_e                  lut_op_q;
+  kcf_dpd_lut_op_e                  map_op;
+  logic                             map_table;
+  logic                             capture;
+  logic                             table_issue;
 
   assign capture = apb_state == APB_IDLE && psel;
+  assign map_table = !map_error && (map_sel == REG_TABLE || map_sel == REG_BRANCH ||
+                                    (map_sel == REG_CMD && pwrite && cmd_bits[CMD_SWAP]));
+  assign table_issue = capture && map_table;
+
+  always_comb begin
+    unique case (map_sel)
+      REG_TABLE: map_op = pwrite ? LUT_TABLE_WRITE : LUT_TABLE_READ;
+      REG_BRANCH: map_op = pwrite ? LUT_SETTING_WRITE : LUT_SETTING_READ;
+      default: map_op = LUT_SWAP;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,28 +295,15 @@ module kcf_dpd_regs #(
       write_q  <= 1'b0;
       wdata_q  <= '0;
       error_q  <= 1'b0;
-      branch_q <= '0;
-      entry_q  <= '0;
-      comp_q   <= 1'b0;
       sample_q <= '0;
-      table_q  <= 1'b0;
       lut_op_q <= LUT_TABLE_READ;
     end else if (capture) begin
-      sel_q <= map_sel;
-      write_q <= pwrite;
-      wdata_q <= pwdata;
-      error_q <= map_error;
-      branch_q <= map_branch;
-      entry_q <= map_entry;
-      comp_q <= paddr[2];
+      sel_q    <= map_sel;
+      write_q  <= pwrite;
+      wdata_q  <= pwdata;
+      error_q  <= map_error;
       sample_q <= map_sample;
-      table_q  <= !map_error && (map_sel == REG_TABLE || map_sel == REG_BRANCH ||
-                                 (map_sel == REG_CMD && pwrite && cmd_bits[CMD_SWAP]));
-      unique case (map_sel)
-        REG_TABLE: lut_op_q <= pwrite ? LUT_TABLE_WRITE : LUT_TABLE_READ;
-        REG_BRANCH: lut_op_q <= pwrite ? LUT_SETTING_WRITE : LUT_SETTING_READ;
-        default: lut_op_q <= LUT_SWAP;
-      endcase
+      lut_op_q <= map_op;
     end
   end
 
@@ -372,8 +369,7 @@ module kcf_dpd_regs #(
   end
 
   assign access_error = error_q || refused;
-  assign write_done = access_cycle && write_q && !access_error && !table_q;
-  assign table_access = access_cycle && table_q;
+  assign write_done = access_cycle && write_q && !access_error && !table_access;
   assign capture_read = access_cycle && !write_q && !access_error &&
                         (sel_q == REG_CAP_TX || sel_q == REG_CAP_OBS);
   assign cmd_done = write_done && sel_q == REG_CMD;
@@ -429,14 +425,44 @@ module kcf_dpd_regs #(
   // Table unit requests
   // ---------------------------------------------------------------------------
 
+  // A table request is the access cycle of a table transfer, and only its
+  // valid is reset. The fields decode the table entry that is written, so a
+  // reset near a clock edge that cleared them could write another entry.
+  logic                               request_valid_q;
+  kcf_dpd_lut_op_e                    request_op_q;
+  logic            [BRANCH_IDX_W-1:0] request_branch_q;
+  logic            [ ENTRY_IDX_W-1:0] request_entry_q;
+  logic                               request_comp_q;
+  logic            [     PDATA_W-1:0] request_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else begin
+      request_valid_q <= table_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_issue) begin
+      request_op_q     <= map_op;
+      request_branch_q <= map_branch;
+      request_entry_q  <= map_entry;
+      request_comp_q   <= paddr[2];
+      request_wdata_q  <= pwdata;
+    end
+  end
+
+  assign table_access = request_valid_q;
+
   always_comb begin
     lut_req        = '0;
-    lut_req.valid  = table_access;
-    lut_req.op     = lut_op_q;
-    lut_req.branch = branch_q;
-    lut_req.entry  = entry_q;
-    lut_req.comp   = comp_q;
-    lut_req.wdata  = wdata_q;
+    lut_req.valid  = request_valid_q;
+    lut_req.op     = request_op_q;
+    lut_req.branch = request_branch_q;
+    lut_req.entry  = request_entry_q;
+    lut_req.comp   = request_comp_q;
+    lut_req.wdata  = request_wdata_q;
   end
 
   logic table_done;
@@ -809,6 +835,25 @@ module kcf_dpd_regs #(
   assert property (@(posedge clk) disable iff (!rst_n)
     lut_req.valid && lut_req.op inside {LUT_TABLE_WRITE, LUT_TABLE_READ}
     |-> 32'(lut_req.entry) < ENTRIES);
+
+  // The request copy stands for the access cycle of a table transfer
+  a_lut_request_access :
+  assert property (@(posedge clk) disable iff (!rst_n) lut_req.valid |-> access_cycle && !error_q);
+
+  a_lut_request_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lut_req.valid |-> lut_req.op == lut_op_q && lut_req.wdata == wdata_q
+      && (lut_req.op inside {LUT_TABLE_WRITE, LUT_SETTING_WRITE, LUT_SWAP}) == write_q);
+
+  a_lut_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lut_req.valid |=> $stable(
+      {lut_req.op, lut_req.branch, lut_req.entry, lut_req.comp, lut_req.wdata}
+  ));
+
+  a_lut_request_known :
+  assert property (@(posedge clk) disable iff (!rst_n) lut_req.valid |-> !$isunknown(
+      {lut_req.op, lut_req.branch, lut_req.entry, lut_req.comp}
+  ));
 
   // Capture window port
   a_capture_response :

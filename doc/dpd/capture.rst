@@ -357,10 +357,13 @@ Reset
 Reset puts the unit into state Idle with the valid and aborted flags clear, no
 remembered trigger, and the reset values of the settings. A capture that runs
 during reset is stopped with no ``done`` or ``aborting`` pulse and is counted
-nowhere. The capture RAMs and the delay line keep their contents, and the
-words of a capture stopped by reset are unspecified. No sample from before the
-reset reaches a capture, because a capture needs an arm command and the fill
-count after it.
+nowhere. The capture RAMs keep their contents, and the words of a capture
+stopped by reset are unspecified. The last beat of a completed capture is
+stored in cycle c_end + 1, so a reset asserted in that cycle may lose it, and
+the words of that beat are then unspecified. Every other word keeps its
+contents. The contents of the delay line after a reset are unspecified. No
+sample from before the reset reaches a capture, because a capture needs an arm
+command and the fill count after it.
 
 *****************
 Meeting events

@@ -132,6 +132,17 @@ Operation              Outcome
 A refused request changes nothing. The branch and entry ranges are checked by
 ``kcf_dpd_regs`` before the request is issued.
 
+The request fields come from registers of ``kcf_dpd_regs`` without reset, and
+only the request valid is reset. The bank of a table write and read is taken
+from ``write_bank_q``, a copy of the shadow bank without reset that lags by
+one cycle. The bank changes only at an accepted swap, and the response cycle
+after it carries no request, so the copy equals the shadow bank in every
+request cycle. The mirror takes its write enable from the operation. A reset
+near a clock edge therefore changes none of the entry, bank, component and
+value of a table write, and it can only drop the write. A write refused for a
+pending swap can still land in its own entry in that case, because the
+pending flag clears with the reset.
+
 ***********************
 Bank swap and tagging
 ***********************
@@ -220,6 +231,7 @@ as the testbench. The proved properties are:
 * no table or setting write is accepted while a beat tagged with the shadow
   bank is at any stage from 11 to 23,
 * every output carries the tag of its beat and the settings of the tagged bank,
+* every table write lands in the shadow bank,
 * both entries read at stage 12 come from the tagged bank, and that bank takes
   no write from the read until the beat leaves the unit.
 
@@ -237,9 +249,9 @@ are given in the table below.
 ==============  ======================  ==========  ======
 Task            Size                    Time        Result
 ==============  ======================  ==========  ======
-``lanes1``      2 branches, 1 lane      32 s        pass
-``lanes2``      2 branches, 2 lanes     77 s        pass
-``cover``       2 branches, 1 lane      13 s        pass
+``lanes1``      2 branches, 1 lane      34 s        pass
+``lanes2``      2 branches, 2 lanes     62 s        pass
+``cover``       2 branches, 1 lane      14 s        pass
 ==============  ======================  ==========  ======
 
 The cover task reaches an output of the old bank while the swap is pending, a

@@ -131,6 +131,13 @@ reads it. To keep the read latency at RD_LAT = 2, the read data leave the
 unit from the RAM output without a further register, gated to zero for a
 request that arrived in state Capture.
 
+Of the port registers only the enable is reset. The write enable, address and
+write data are loaded on every cycle without reset, so a reset near a clock
+edge can only drop the enable of a write, which then stores its own beat or
+nothing. This matters for the last beat, which is stored while ``done`` is
+high. The read data gate comes from the enable register, so no register
+without reset reaches a status output or ``rd_rsp.valid``.
+
 ************
 Verification
 ************

@@ -79,6 +79,12 @@ never reaches the RAM port while the capture unit is armed or capturing or the
 alignment unit owns the port. Read data of a register access is selected in
 the access cycle from the registered code.
 
+The table request has registers of its own, loaded in the setup cycle of a
+table transfer. Only its valid is reset, so a reset near a clock edge can cut a
+table write short but never changes its operation, branch, entry, component or
+data. These registers drive only the request, so none of them reaches
+``pready``, ``pslverr`` or a command output.
+
 The table unit refuses a write while a swap is pending and a swap with an
 unwritten entry in an enabled branch, and its response does not say which. The
 unit registers ``lut_status.pending`` in the request cycle, which is the flop
@@ -139,6 +145,9 @@ APB protocol                       Enable with select, setup then access, held a
 ``a_lut_write_refused_pending``    A refused table write met a pending swap
 ``a_lut_branch_range``,            Requests carry a branch and an entry of the build
 ``a_lut_entry_range``
+``a_lut_request_access``,          The request is valid only in the access cycle of a table
+``a_lut_request_copy``,            transfer, its fields match the transfer and hold through
+``a_lut_request_held``             the response
 ``a_capture_response``             Capture read data RD_LAT cycles after the request
 ``a_capture_idle``                 No capture read while armed, capturing or aligning
 ``a_one_command``                  At most one command or table request per cycle

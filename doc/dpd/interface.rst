@@ -137,9 +137,14 @@ Reset returns the block to the following state:
   the output or a capture.
 
 Table contents and capture RAM contents are data and keep their values through
-reset. A table entry that has not been written since reset is never used,
-because a swap to a bank with such an entry in an enabled branch is refused.
-The block has one reset, so there is no reset of one part alone.
+reset. A TABLE write whose transfer is in progress when reset is asserted may
+be lost, and the entry that it addresses is then unspecified. Every other entry
+keeps its contents. Likewise, a reset asserted in the cycle after a capture
+completes may lose the store of its last beat, whose words are then
+unspecified (Kohima DPD Actuator Capture, section Reset). A table entry that
+has not been written since reset is never used, because a swap to a bank with
+such an entry in an enabled branch is refused. The block has one reset, so
+there is no reset of one part alone.
 
 Flow control
 ============

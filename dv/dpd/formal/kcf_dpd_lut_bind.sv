@@ -14,6 +14,7 @@ bind kcf_dpd_lut kcf_dpd_lut_props_fv #(
     .pending      (pending_q),
     .pend_count   (pend_count_q),
     .table_write  (table_write),
+    .write_bank   (write_bank_q),
     .setting_write(setting_write),
     .settings     (settings_q),
     .tag_1        (tag_1_q),

@@ -16,6 +16,7 @@ module kcf_dpd_lut_props_fv #(
     input logic pending,
     input logic [$clog2(kcf_dpd_pkg::PEND_STEPS+1)-1:0] pend_count,
     input logic table_write,
+    input logic write_bank,
     input logic setting_write,
 
     // Settings of both banks
@@ -52,18 +53,26 @@ module kcf_dpd_lut_props_fv #(
   logic         [  STAGES:1] live_q;
   logic         [  STAGES:1] touched_q;
   logic         [  STAGES:1] touched;
+  logic         [  STAGES:0] flight_written;
   logic                      bank_write;
 
-  // A write in this cycle lands in the shadow bank at the clock edge
+  // A write in this cycle lands at the clock edge, a table write in the bank
+  // that the unit gives it and a setting write in the shadow bank
   assign bank_write = table_write || setting_write;
+
+  always_comb begin
+    for (int stage = 0; stage <= STAGES; stage++) begin
+      flight_written[stage] = table_write && flight[stage].bank == write_bank
+                              || setting_write && flight[stage].bank != active_bank;
+    end
+  end
 
   always_comb begin
     for (int stage = 1; stage <= STAGES; stage++) begin
       if (step) begin
-        touched[stage] = (stage > 1 && touched_q[stage-1])
-                         || bank_write && flight[stage-1].bank != active_bank;
+        touched[stage] = (stage > 1 && touched_q[stage-1]) || flight_written[stage-1];
       end else begin
-        touched[stage] = touched_q[stage] || bank_write && flight[stage].bank != active_bank;
+        touched[stage] = touched_q[stage] || flight_written[stage];
       end
     end
   end
@@ -95,10 +104,13 @@ module kcf_dpd_lut_props_fv #(
   // ---------------------------------------------------------------------------
 
   // A write reaches the shadow bank only, and no beat in flight holds it
+  a_write_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) !table_write || write_bank != active_bank);
+
   for (genvar stage = 0; stage < FLIGHT; stage++) begin : g_write_bank
     a_write_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !(table_write || setting_write) || flight[stage].bank == active_bank);
+      !bank_write || flight[stage].bank == active_bank);
   end
 
   // Every output carries its own tag and the settings of its bank
