@@ -14,11 +14,12 @@ follows the CFR block in the transmit chain. Each block builds and tests
 alone, and the two share only the RAM, reset and stream-slice wrappers. The
 DPD actuator is described in its own section below.
 
-The CFR block is at release 1.0. Every feature of the requirements is built, two of them
-in a form that differs from the wording of the requirements, and every target
-is listed below beside its measured figure and the make target that measured
-it. The targets that are missed and the sign-off runs that did not finish are
-listed under Known issues. None of them is data corruption or a hang.
+The CFR block is at release 1.0. Every feature that the requirements give the
+CFR block is built, two of them in a form that differs from their wording,
+and every target is listed below beside its measured figure and the make
+target that measured it. The targets that are missed, the sign-off runs that
+did not finish and the companion blocks that are not built are listed under
+Known issues. None of them is data corruption or a hang.
 
 ## Block diagram
 
@@ -155,14 +156,14 @@ figures of `make papr_seeds` and `make sweep` come from further seeds.
 
 | Measure (target) | Large | Small | Make target and test |
 |---|---|---|---|
-| Output PAPR at 1e-4, 4x-interpolated, three carriers over 530 MHz (large) or one 100 MHz carrier (small), no drop (within 0.3 dB of 7 dB) | 7.09 dB | 7.02 dB | `make test`, papr |
-| Same, carriers of 100 MHz filling plus and minus 0.45 Fs | 7.11 dB | 7.20 dB | `make test`, papr_full |
-| Same, channels of 20 to 100 MHz filling the band | 7.13 dB | 7.38 dB, one drop | `make test`, papr_mixed (known issue, small) |
-| Same, two 100 MHz channels at the band edges | 7.13 dB | 7.48 dB | `make test`, papr_edges (known issue, small) |
-| Band-filling PAPR on 16 held-out seeds, mean of the runs without a drop, and runs without a drop | 7.09 dB, 16 of 16 | 7.22 dB, 13 of 16 | `make papr_seeds`, papr_full |
+| Output PAPR at 1e-4, 4x-interpolated, three carriers over 530 MHz (large) or one 100 MHz carrier (small), DP_GUARD 32 (large) or 24 (small), no drop (within 0.3 dB of 7 dB) | 7.09 dB | 7.02 dB | `make test`, papr |
+| Same, carriers of 100 MHz filling plus and minus 0.45 Fs, DP_GUARD 40 (large) or 64 (small) | 7.11 dB | 7.20 dB | `make test`, papr_full |
+| Same, channels of 20 to 100 MHz filling the band, DP_GUARD 40 (large) or 64 (small) | 7.13 dB | 7.38 dB, one drop | `make test`, papr_mixed (known issue, small) |
+| Same, two 100 MHz channels at the band edges, DP_GUARD 40 (large) or 64 (small) | 7.13 dB | 7.48 dB | `make test`, papr_edges (known issue, small) |
+| Band-filling PAPR on 16 held-out seeds, DP_GUARD 40 (large) or 64 (small), mean of the runs without a drop, and runs without a drop | 7.09 dB, 16 of 16 | 7.22 dB, 13 of 16 | `make papr_seeds`, papr_full |
 | Output error against the double-precision model (at least 70 dB below signal) | 78.1 dB | 78.5 dB | `make test`, accuracy |
 | Correction error, whole input range (below 2^-15 of full scale) | 0.36 x 2^-15 | 0.36 x 2^-15 | `make test`, unit_excess |
-| Largest over smallest EVM/budget after 16 windows, four carriers over 10 dB and budgets over 2:1 (at most 1.15) | 1.008 | 1.011 | `make test`, fairness |
+| Largest over smallest EVM/budget after 16 windows of 16,384 beats (one OFDM symbol at 30 kHz subcarrier spacing), four carriers over 10 dB and budgets over 2:1 (at most 1.15) | 1.008 | 1.011 | `make test`, fairness |
 | Same ratio in every window after a swap that moves a carrier and changes a budget (at most 1.15) | 1.027 to 1.081 | 1.026 to 1.059 | `make test`, fair_swap |
 | Same, worst window after the swap on each of ten further seeds | 1.056 to 1.114 | 1.038 to 1.079 | `make sweep SWEEP_TESTS=fair_swap` |
 | EVM estimate against the measured EVM, four carriers over 10 dB and budgets over 2:1 (within 0.5 dB) | 0.11 dB | 0.15 dB | `make test`, fairness |
@@ -407,18 +408,19 @@ Verification of the DPD block, each from the make target named:
 ## Known issues
 
 The list below holds every missed target, every sign-off run that did not
-finish and every feature that is built differently from the wording of the
-requirements, a line and a reason each. The tests that miss a target still
-run, and `dv/known_failures.txt` names them with the targets that they may
-miss. Such a test fails CI on any other failure, such as a mismatch against
-the model, an assertion or a stop.
+finish, every feature that is built differently from the wording of the
+requirements and every companion block that is not built, a line and a reason
+each. The tests that miss a target still run, and `dv/known_failures.txt`
+names them with the targets that they may miss. Such a test fails CI on any
+other failure, such as a mismatch against the model, an assertion or a stop.
 
 | Item | Reason |
 |---|---|
-| PAPR of the small build on mixed widths and at the band edges | With channels of 20 to 100 MHz across the band the 1e-4 point is 7.38 dB with one dropped peak, and with two channels at the band edges 7.48 dB, against 7.3 dB. A double-precision run with the exact peak height still gave 7.32 dB for the edge pair, so two iterations of six generators with 2x detection do not reach these sets. The large build meets both. |
+| PAPR of the small build on mixed widths and at the band edges | With channels of 20 to 100 MHz across the band the 1e-4 point is 7.38 dB with one dropped peak, and with two channels at the band edges 7.48 dB, against 7.3 dB. Over the 16 held-out seeds of `make papr_seeds` the mixed set gives 7.35 to 7.45 dB and the edge pair 7.41 to 7.47 dB. A double-precision run with the exact peak height still gave 7.32 dB for the edge pair, so two iterations of six generators with 2x detection do not reach these sets. The large build meets both. |
 | Dropped peaks in the small build | The no-drop condition holds on the test seeds of papr and papr_full, but on the 16 held-out seeds of `make papr_seeds` 3 band-filling runs, 3 mixed-width runs and 1 band-edge run drop a peak, because the small build has six generators per iteration and a guard of 64. |
 | Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output, which also counts overlapping pulses and output saturation, and shares it among the carriers by the power spectrum of that difference in each carrier's band, because the share w_k^2 E_k does not follow where the clipping noise lands on carriers of unequal power (Kohima-CFR Verification Plan, section EVM estimate study). Each prototype slot therefore carries the occupied width of its carrier (SLOT_WIDTH). The choice is described in the Design Review, sections Injected-energy estimate and Band estimate of the EVM. |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
+| Sum of the log weights with a carrier at a bound | An update without a clamp keeps the sum of the log weights of the carriers in use exactly. When the first clamp holds a carrier at FAIR_FLOOR or FAIR_CEILING, the second clamp takes back that carrier's share of the recentring shift, so the sum moves and the move stays after the carrier leaves the bound (Carrier weights, Controller). With the reset bounds this needs one carrier more than 4 (log2) from the mean of the carriers in use, a weight ratio above 64 with three carriers. A silent carrier then keeps a larger share of the pulse than before, 34.6% instead of 25% in a model case of three carriers in use that needed a ratio of 128 and then equal weights. |
 | Whole-block synthesis of the large build | `make synth` of the large build was last run on commit 91c512c, before the band estimate path, and takes about two hours and 5 GB, which did not fit beside the layout runs. The small build was synthesized whole with the path and meets the clock with 344.9 ps, and kcf_fair_band of the large build meets it alone with 497.8 ps (`make synth-unit-kcf_fair_band`). |
 | Layout runs not finished | kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 40,000 cells takes up to 10 GB in detailed routing. |
 | Layout coverage | The three narrower multipliers of kcf_excess, kcf_fair_band, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
@@ -426,3 +428,5 @@ the model, an assertion or a stop.
 | DPD planted faults run before their table was committed | The first run of DPD rows 39 to 54 started about 14 minutes before the drawn rows were committed. The committed rows are those of the draw without change. |
 | DPD layout | kcf_dpd_lut and kcf_dpd_act are split into one module per branch (kcf_dpd_lut_branch, kcf_dpd_act_branch), and every DPD unit has layout runs of 2,518 to 32,253 cells from the flow's synthesis (make pnr, runs kcf_dpd_*), but no DPD run has been laid out yet, because the layout slots went to the CFR runs. Whether placement accepts the escaped port names of the DPD shell runs is untested. |
 | DPD alignment phase for carriers far from the centre | The write-back moves the delay in steps of 1/64 sample, so up to 1/128 sample remains after it. For a carrier centred beyond about 87 MHz from the centre of the small build's band, that leaves more than 0.5 degree of phase. The alignment tests use centred carriers. |
+| Uplink PIM canceller not built | The requirements name a multi-carrier uplink PIM canceller as a companion block, usable alone. The repository holds no RTL, test or document for it. |
+| Receive-path monitor not built | The requirements name a per-carrier power and EVM monitor for the receive path as a companion block, usable alone. The repository holds no RTL, test or document for it. |
