@@ -19,7 +19,8 @@ any RTL was written, and every fault that a concrete case could show was fixed
 in the architecture. Case D7 was found later in the design and fixed in the
 same way, and cases D8 to D10 came from a review of that fix. Case D11 was
 found in the block and fixed by a disarm command, and D12 came from the review
-of that change. The cases are
+of that change. Case D13 came from the same check of the memories as the CFR
+block's prototype port. The cases are
 listed in the table below, with the fix that the design carries and the test
 that covers it. Test names are those of the top-level DPD test list (``make
 dpd_test``), and every test runs in both builds.
@@ -83,4 +84,10 @@ D11   Level trigger with CAP_LEVEL at 0xFFFF, then ARM.    Major     CMD.DISARM 
 D12   A block without the disarm command takes a CMD       Minor     ID reads 0x4B445002, one version above the block       register_map
       write of 0x20 as no command, so software cannot                without the command.
       tell whether DISARM exists.
+D13   A reset shortly before a clock edge during a TABLE   Major     The write fields and the bank of a table write and     Assertions of kcf_dpd_regs, kcf_dpd_lut and
+      write, or in the cycle that stores the last beat of            the write enable, address and data of the capture      kcf_dpd_obs in every test, and the bank proof
+      a capture. Entry, bank, address and data came from             memories are flops without reset, and only the         (make dpd_formal). No simulation can place a
+      flops that rst_n cleared at once, so another entry             request valid and the port enable are reset. The       reset inside a setup window.
+      or a word of a completed capture could be written.             interface specification says that the one write
+                                                                     that meets a reset may be lost.
 ====  ===================================================  ========  =====================================================  ====================================
