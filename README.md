@@ -196,18 +196,22 @@ delay.
 | kcf_excess, large | 62,613 | 8,339 um2 | +553.3 ps | `make synth-unit-kcf_excess` |
 | kcf_cpg, large | 121,206 | 26,777 um2 | +492.4 ps | `make synth-unit-kcf_cpg` |
 | kcf_cancel, large | 4,157 | 1,183 um2 | +775.2 ps | `make synth-unit-kcf_cancel` |
-| kcf_ctrl, large | 63,119 | 10,978 um2 | +89.3 ps | `make synth-unit-kcf_ctrl` |
-| kcf_regs, large | 25,327 | 3,361 um2 | +540.7 ps | `make synth-unit-kcf_regs` |
+| kcf_ctrl, large | 62,373 | 10,954 um2 | +33.0 ps | `make synth-unit-kcf_ctrl` |
+| kcf_regs, large | 25,484 | 3,390 um2 | +571.6 ps | `make synth-unit-kcf_regs` |
 | kcf_fair_band, large | 109,521 | 16,978 um2 | +497.8 ps | `make synth-unit-kcf_fair_band` |
 | kcf_fair_band, small | 51,427 | 8,056 um2 | +529.8 ps | `make synth-unit-kcf_fair_band SYN_BUILD=small` |
 
-The small build was synthesized whole from the RTL of this commit. The large
-build was synthesized whole from the RTL of commit 91c512c, before the band
-estimate path (kcf_fair_band, about 110,000 cells in its unit run) was added
-and the split of the injected energy by w^2 E was removed, so its figures
-do not include that path. The units kcf_ctrl, kcf_regs and kcf_fair_band were
-synthesized from the RTL of this commit, and the other unit rows come from
-earlier commits whose RTL of that unit is the same. Every path meets the clock
+The small build was synthesized whole from the RTL of commit 7e4d792, before
+the weight update gave its remainders back and before the prototype port took
+its write fields from flops without reset, which changed kcf_fair_loop_dp,
+kcf_synth and kcf_regs. The large build was synthesized whole from the RTL of
+commit 91c512c, before the band estimate path (kcf_fair_band, about 110,000
+cells in its unit run) was added and the split of the injected energy by
+w^2 E was removed, so its figures do not include that path. The units kcf_ctrl
+(which holds kcf_synth and the weight loop) and kcf_regs were synthesized from
+the RTL of this commit, and the other unit rows come from earlier commits
+whose RTL of that unit is the same. The worst path of kcf_ctrl starts at the
+input port table_active with the 500 ps input delay. Every path meets the clock
 with no failing endpoint.
 
 The block is laid out unit by unit with the OpenROAD flow (`make pnr`), from
@@ -266,9 +270,9 @@ Verification figures, each from the make target named:
 | Line and branch coverage, merged over both builds | 99.3% of lines, 98.8% of branches, every cover point of the test plan hit | `make coverage` |
 | Formal proofs of allocation (first and later iteration) and generator ownership, both builds | 6 proofs complete by k-induction (unbounded), 4 cover runs reach every cover | `make formal` |
 | Planted faults (rows 1 to 38 and 55 to 59 of the mutant table) | 32 of 32 active rows killed, 1 proved equivalent by eqy with SymbiYosys in both builds, 1 waived | `make mutants`, `make mutants-eqy` |
-| Netlist of the small build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 7e4d792, whose CFR RTL is that of this commit | `make gate-x` |
+| Netlist of the small build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 7e4d792, before the present kcf_fair_loop_dp, kcf_synth and kcf_regs | `make gate-x` |
 | Netlist of the large build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 91c512c, before the band estimate path | `make gate-x-large` |
-| Top-level test on the netlist of the small build | smoke_short passes, with 1,600 output beats bit-exact with the reference model over 4,053 cycles, on the netlist of commit 7e4d792, whose CFR RTL is that of this commit | `make gate-sim` |
+| Top-level test on the netlist of the small build | smoke_short passes, with 1,600 output beats bit-exact with the reference model over 4,053 cycles, on the netlist of commit 7e4d792, before the present kcf_fair_loop_dp, kcf_synth and kcf_regs | `make gate-sim` |
 
 ## DPD actuator
 
@@ -373,11 +377,14 @@ seeds are fixed, and the held-out seeds of `make dpd_loop_seeds` (7101, 7202,
 
 Synthesis in ASAP7 (RVT, slow corner, before placement, 2.034 ns) gives the
 figures of the table below. The whole-block runs read RTL commit a8d50dd,
-before the tables and products were split into per-branch modules and before
-the write-back took the capture's own settings. The large rows of kcf_dpd_lut,
-kcf_dpd_act and kcf_dpd_obs read the RTL of this commit, and the other unit
-rows the RTL of commit a8d50dd, whose kcf_dpd_env, kcf_dpd_align and
-kcf_dpd_regs are those of this commit.
+before the tables and products were split into per-branch modules, before the
+write-back took the capture's own settings, and before the disarm command and
+the write fields without reset of the capture memories and tables. The large
+rows of kcf_dpd_obs and kcf_dpd_regs read the RTL of this commit. The large
+rows of kcf_dpd_lut and kcf_dpd_act read commit 34d1689, whose kcf_dpd_act is
+that of this commit and whose kcf_dpd_lut still took the bank of a table write
+from a reset flop. The other unit rows read commit a8d50dd, whose kcf_dpd_env
+and kcf_dpd_align are those of this commit.
 
 | Run | Cells | Area | Worst setup slack | Make target |
 |---|---|---|---|---|
@@ -386,9 +393,9 @@ kcf_dpd_regs are those of this commit.
 | kcf_dpd_env, large / small | 14,570 / 7,446 | 1,922 / 932 um2 | +481.2 / +472.9 ps | `make synth-unit-kcf_dpd_env` |
 | kcf_dpd_lut, large / small | 352,555 / 185,413 | 58,415 / 32,462 um2 | +725.4 / +761.2 ps | `make synth-unit-kcf_dpd_lut` |
 | kcf_dpd_act, large / small | 175,802 / 60,187 | 23,125 / 7,936 um2 | +558.7 / +609.1 ps | `make synth-unit-kcf_dpd_act` |
-| kcf_dpd_obs, large / small | 65,449 / 35,449 | 20,655 / 17,796 um2 | +485.8 / +507.9 ps | `make synth-unit-kcf_dpd_obs` |
+| kcf_dpd_obs, large / small | 65,396 / 35,449 | 20,646 / 17,796 um2 | +542.3 / +507.9 ps | `make synth-unit-kcf_dpd_obs` |
 | kcf_dpd_align, large / small | 54,747 / 59,766 | 7,295 / 7,962 um2 | +509.3 / +513.5 ps | `make synth-unit-kcf_dpd_align` |
-| kcf_dpd_regs, large / small | 2,480 / 2,337 | 355 / 340 um2 | +659.4 / +667.3 ps | `make synth-unit-kcf_dpd_regs` |
+| kcf_dpd_regs, large / small | 2,559 / 2,337 | 372 / 340 um2 | +601.4 / +667.3 ps | `make synth-unit-kcf_dpd_regs` |
 
 Verification of the DPD block, each from the make target named:
 
@@ -424,7 +431,7 @@ other failure, such as a mismatch against the model, an assertion or a stop.
 | Whole-block synthesis of the large build | `make synth` of the large build was last run on commit 91c512c, before the band estimate path, and takes about two hours and 5 GB, which did not fit beside the layout runs. The small build was synthesized whole with the path and meets the clock with 344.9 ps, and kcf_fair_band of the large build meets it alone with 497.8 ps (`make synth-unit-kcf_fair_band`). |
 | Layout runs not finished | kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 40,000 cells takes up to 10 GB in detailed routing. |
 | Layout coverage | The three narrower multipliers of kcf_excess, kcf_fair_band, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
-| Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and on the DPD netlists the reset checks of both builds and one shortened smoke test (gate_smoke) on the small build. The large CFR netlist was last checked before the band estimate path, and gate_smoke has not run on the large DPD netlist, because it needs two to three hours at about 1.5 to 2 cycles per second. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
+| Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and on the DPD netlists the reset checks of both builds and one shortened smoke test (gate_smoke) on the small build. The CFR netlists predate the present kcf_fair_loop_dp, kcf_synth and kcf_regs, and the DPD netlists predate the disarm command and the write fields without reset of the capture memories and tables, whose flops without reset only a run from X on the netlist can show to leave every control output known. The large CFR netlist was last checked before the band estimate path, and gate_smoke has not run on the large DPD netlist, because it needs two to three hours at about 1.5 to 2 cycles per second. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
 | DPD planted faults run before their table was committed | The first run of DPD rows 39 to 54 started about 14 minutes before the drawn rows were committed. The committed rows are those of the draw without change. |
 | DPD layout | kcf_dpd_lut and kcf_dpd_act are split into one module per branch (kcf_dpd_lut_branch, kcf_dpd_act_branch), and every DPD unit has layout runs of 2,518 to 32,253 cells from the flow's synthesis (make pnr, runs kcf_dpd_*), but no DPD run has been laid out yet, because the layout slots went to the CFR runs. Whether placement accepts the escaped port names of the DPD shell runs is untested. |
 | DPD alignment phase for carriers far from the centre | The write-back moves the delay in steps of 1/64 sample, so up to 1/128 sample remains after it. For a carrier centred beyond about 87 MHz from the centre of the small build's band, that leaves more than 0.5 degree of phase. The alignment tests use centred carriers. |
