@@ -163,12 +163,12 @@ figures of `make papr_seeds` and `make sweep` come from further seeds.
 | Band-filling PAPR on 16 held-out seeds, DP_GUARD 40 (large) or 64 (small), mean of the runs without a drop, and runs without a drop | 7.09 dB, 16 of 16 | 7.22 dB, 13 of 16 | `make papr_seeds`, papr_full |
 | Output error against the double-precision model (at least 70 dB below signal) | 78.1 dB | 78.5 dB | `make test`, accuracy |
 | Correction error, whole input range (below 2^-15 of full scale) | 0.36 x 2^-15 | 0.36 x 2^-15 | `make test`, unit_excess |
-| Largest over smallest EVM/budget after 16 windows of 16,384 beats (one OFDM symbol at 30 kHz subcarrier spacing), four carriers over 10 dB and budgets over 2:1 (at most 1.15) | 1.008 | 1.011 | `make test`, fairness |
-| Same ratio in every window after a swap that moves a carrier and changes a budget (at most 1.15) | 1.027 to 1.081 | 1.026 to 1.059 | `make test`, fair_swap |
-| Same, worst window after the swap on each of ten further seeds | 1.056 to 1.114 | 1.038 to 1.079 | `make sweep SWEEP_TESTS=fair_swap` |
-| EVM estimate against the measured EVM, four carriers over 10 dB and budgets over 2:1 (within 0.5 dB) | 0.11 dB | 0.15 dB | `make test`, fairness |
-| Same, eight further seeds | 0.20 dB | 0.20 dB | `make evm_seeds`, fairness |
-| EVM estimate against the measured EVM, band-filling set, single 60 MHz and 20 MHz carriers, windows after a swap (within 0.5 dB) | 0.10 dB | 0.10 dB | `make test`, fair_estimate |
+| Largest over smallest EVM/budget after 16 windows of 16,384 beats (one OFDM symbol at 30 kHz subcarrier spacing), four carriers over 10 dB and budgets over 2:1 (at most 1.15) | 1.009 | 1.011 | `make test`, fairness |
+| Same ratio in every window after a swap that moves a carrier and changes a budget (at most 1.15) | 1.026 to 1.081 | 1.026 to 1.059 | `make test`, fair_swap |
+| Same, worst window after the swap on each of ten further seeds | 1.056 to 1.115 | 1.039 to 1.079 | `make sweep SWEEP_TESTS=fair_swap` |
+| EVM estimate against the measured EVM, four carriers over 10 dB and budgets over 2:1 (within 0.5 dB) | 0.12 dB | 0.14 dB | `make test`, fairness |
+| Same, eight further seeds | 0.20 dB | 0.21 dB | `make evm_seeds`, fairness |
+| EVM estimate against the measured EVM, band-filling set, single 60 MHz and 20 MHz carriers, windows after a swap (within 0.5 dB) | 0.11 dB | 0.11 dB | `make test`, fair_estimate |
 | Same, eight further seeds | 0.16 dB | 0.18 dB | `make evm_seeds`, fair_estimate |
 | Pulse center after every swap (1.0 within one LSB) | exactly 1.0 | exactly 1.0 | `make test`, fair_corners, fairness |
 | Latency never changes, under backpressure, swaps and resets | every test | every test | `make test`, latency, latency_all |
@@ -263,10 +263,10 @@ Verification figures, each from the make target named:
 |---|---|---|
 | Lint, Verilator -Wall and slang, both builds | no warning, every waiver with a reason | `make lint` |
 | Elaboration in Yosys, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Model tests | 96 cases pass, among them the cases that the design review cites | `make test` |
-| Top-level tests, both builds | 31 tests per build: all 31 pass in the large build, and 29 pass in the small with 2 known failures | `make test` |
+| Model tests | 97 cases pass, among them the cases that the design review cites | `make test` |
+| Top-level tests, both builds | 32 tests per build: all 32 pass in the large build, and 30 pass in the small with 2 known failures | `make test` |
 | Unit tests (detection, correction, control cluster, weight loop, band FFT, band sums) | all pass in both builds | `make test` |
-| Seed sweep, 23 tests on ten further seeds, both builds | 460 of 460 runs pass | `make sweep` |
+| Seed sweep, 23 tests on ten further seeds, both builds | 460 of 460 runs pass on commit 867fae8, before the weight update gave its remainders back and the prototype port changed. On the present RTL fair_swap, fair_drift and fair_mean pass 60 of 60 runs | `make sweep`, `make sweep SWEEP_TESTS="fair_swap fair_mean fair_drift"` |
 | Line and branch coverage, merged over both builds | 99.3% of lines, 98.8% of branches, every cover point of the test plan hit | `make coverage` |
 | Formal proofs of allocation (first and later iteration) and generator ownership, both builds | 6 proofs complete by k-induction (unbounded), 4 cover runs reach every cover | `make formal` |
 | Planted faults (rows 1 to 38 and 55 to 59 of the mutant table) | 32 of 32 active rows killed, 1 proved equivalent by eqy with SymbiYosys in both builds, 1 waived | `make mutants`, `make mutants-eqy` |
@@ -402,9 +402,9 @@ Verification of the DPD block, each from the make target named:
 | Check | Result | Make target |
 |---|---|---|
 | Lint and elaboration, both builds | no warning, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| Model tests | 41 cases pass | `make test` (`dpd_model_check`) |
+| Model tests | 46 cases pass | `make test` (`dpd_model_check`) |
 | Unit tests (amplitude, tables and interpolation, products and sum, capture, alignment) | all pass in both builds | `make test` (`unit`) |
-| Top-level tests, both builds | 38 tests in the large build and 37 in the small pass, none known to fail | `make dpd_test` |
+| Top-level tests, both builds | 45 tests in the large build and 44 in the small pass, none known to fail | `make dpd_test` |
 | Formal proof of the bank rule on the table unit and its branches (no output mixes two banks, no shadow write reaches a bank in use), 1 and 2 lanes | 2 proofs complete by k-induction (unbounded), 1 cover run | `make dpd_formal` |
 | Line and branch coverage of the DPD RTL, merged over both builds | 99.2% of lines, 98.3% of branches, 8 waivers each with a reason | `make dpd-coverage` |
 | DPD netlist of the small build from unknown state in Icarus | all 17,165 flops with a reset known in reset, every control output known for 200 cycles after it, on the netlist of commit a8d50dd | `make gate-dpd-x-small` |
