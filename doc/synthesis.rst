@@ -202,8 +202,11 @@ Block
 =====
 
 The results of ``make synth SYN_BUILD=small`` are given in the table below.
-The run was made on the RTL of commit 7e4d792, whose CFR units are those of
-the present RTL and include the band estimate path.
+The run was made on the RTL of commit 7e4d792, which includes the band
+estimate path. Its kcf_fair_loop_dp, kcf_synth and kcf_regs predate the
+remainder hand-out of the weight update and the prototype port without reset,
+and the unit runs of kcf_ctrl and kcf_regs in the table of unit runs read the
+present RTL.
 
 ====================================  ==========================================
 Quantity                              Value
@@ -266,10 +269,10 @@ table below, and every row has the logic of the current RTL. The rows of
 ``kcf_detect`` and ``kcf_alloc`` were measured before the units took their
 transfer types as parameters, which changed only how their ports are declared.
 The row of ``kcf_cancel`` was measured before the pulse write and counter
-changes, which did not touch it. The rows of ``kcf_ctrl``, ``kcf_regs`` and
-``kcf_fair_band`` were measured on the band estimate path, which removed the
-split sum from ``kcf_ctrl`` and added the slot widths and carrier bands to
-``kcf_regs``. The wall times were measured on a shared,
+changes, which did not touch it. The row of ``kcf_fair_band`` was measured on the band estimate path, and the
+rows of ``kcf_ctrl`` and ``kcf_regs`` on the present RTL, with the remainder
+hand-out of the weight update and the prototype port without reset. The ripple
+rows below predate both. The wall times were measured on a shared,
 heavily loaded machine and are not comparable with one another.
 
 =============  =========  ===========  ======  ==============  ==========
@@ -280,8 +283,8 @@ kcf_alloc      4,704      707          0       738.9 ps        10 s
 kcf_excess     62,613     8,339        0       553.3 ps        10 min 25 s
 kcf_cpg        121,206    26,777       32      492.4 ps        46 min 45 s
 kcf_cancel     4,157      1,183        2       775.2 ps        4 s
-kcf_ctrl       63,119     10,978       8       89.3 ps         2 min 2 s
-kcf_regs       25,327     3,361        0       540.7 ps        18 s
+kcf_ctrl       62,373     10,954       8       33.0 ps         1 min 48 s
+kcf_regs       25,484     3,390        0       571.6 ps        20 s
 kcf_fair_band  109,521    16,978       8       497.8 ps        3 min 7 s
 =============  =========  ===========  ======  ==============  ==========
 
@@ -635,27 +638,49 @@ the clock or the checks.
 Constraints
 ===========
 
-The layout constraints have the values of the synthesis constraints, a
-2034 ps clock, a maximum input delay of 500 ps, output delays of 500 ps (max)
-and -20 ps (min), the same driving cell and the same load, with one
-difference in the minimum input delay. The clock is propagated after clock
-tree synthesis. The flow buffers the reset net, so the recovery and removal
-checks of the reset are timed and the layout constraints hold no timing
-exception. As in synthesis, the ports of a unit get the delays of the block
-ports.
+The layout constraints have the clock, the maximum delays, the driving cell
+and the load of the synthesis constraints. Their minimum delays differ, and
+they are given in the table below. The maximum delays sit on a virtual clock
+of the same period (``clk_port``) and stay referred to the ideal edge, as in
+synthesis. The clock is propagated after clock tree synthesis. The flow
+buffers the reset net, so the recovery and removal checks of the reset are
+timed and the layout constraints hold no timing exception. As in synthesis,
+the ports of a unit get the delays of the block ports.
 
-A unit run times its inputs from the ideal clock edge, while its capturing
-flops see the clock after the insertion delay of the routed tree. In the
-block, the flops that launch these inputs sit on the same tree. The minimum
-input delay is therefore 50 ps plus the launching clock's insertion delay and
-a flop's clock-to-output time, 173.0 ps in all. The two figures, 85.6 ps and
-37.4 ps, are the smallest of the BC corner in the routed run of
-``kcf_detect_back``, as ``make pnr-latency-kcf_detect_back`` reports them in
-``6_latency.rpt``. At the WC corner the same run has 154.4 ps and 85.3 ps, so
-the input hold checks of both corners are stricter than the block's own. The
-change makes only the input hold checks less strict than the constraints
-before it (a minimum input delay of 50 ps). The runs in the results table
-name the constraints they used.
+=====================  ===========================  ====================================
+Constraint             Objects                      Value
+=====================  ===========================  ====================================
+Input delay, min       Every input except ``clk``   25, from the run's earliest flop
+Output delay, min      Every output                 -25, from the run's latest flop
+Driving cell, min      Every input except ``clk``   None, input transition 10
+Load, min              Every output                 0.5
+=====================  ===========================  ====================================
+
+Both sides of a unit boundary sit on one clock tree in the block, while a run
+has only its own tree. Hold across a boundary is therefore split at a fixed
+time, 25 ps after the clock edge at the flops. The launching side must not
+change an output earlier, and the capturing side is timed with inputs that
+change that early, so each side assumes that the other has no logic and no
+wire. The minimum input delay is referred to the clock pin of the run's
+earliest flop and the minimum output delay to that of its latest flop, so the
+skew inside a run is charged to the run. The minimum side has no driver delay
+and the smallest sink load, so the split is met at the port itself.
+
+25 ps lies below the clock-to-output time of the fastest flop of the library
+at the BC corner with the smallest load, so a port driven straight from a flop
+needs little or no repair, and the capturing side keeps the rest of that time
+against its hold. Where both runs of a boundary pass, the boundary has at least
+the sum of their two slacks in the block, as long as the block's tree delivers
+the clock to both units with no more skew than each run's own tree. The tree of
+the block is not built, and the wiring of ``kcf_top`` and ``kcf_iteration``
+between the units is timed by no run.
+
+Before the clock tree exists the edge is ideal, and the minimum delays are
+referred to it. After clock tree synthesis ``syn/pnr/boundary_cts.tcl`` finds
+the earliest and latest flops of the BC corner, refers the minimum delays to
+them with 5 ps of margin, and repairs hold. The sign-off in
+``syn/pnr/corners.tcl`` refers them again to the earliest and latest flops of
+the routed tree, with no margin, and writes the two flops into its report.
 
 Sign-off
 ========
@@ -663,11 +688,13 @@ Sign-off
 A run passes when every net is routed, the detailed router reports no DRC
 violation, and the setup and hold slack of every path is positive or zero at
 both corners. After the flow finishes, ``syn/pnr/corners.tcl`` loads the
-routed design with its extracted parasitics and writes
-``reports/asap7/<run>/base/6_corners.rpt``, with the worst setup and hold
-slack of each corner, the count of unrouted nets and the worst paths. The
-report reader fails if a run, a report, a section or a value is missing, or if
-a run fails any of these checks.
+routed design with its extracted parasitics, sets the boundary delays on the
+routed tree and writes ``reports/asap7/<run>/base/6_corners.rpt``, with the
+two boundary flops, the worst setup and hold slack of each corner, the count
+of unrouted nets and the worst paths. ``syn/pnr/latency.tcl`` then writes the
+clock insertion delay of each corner to ``6_latency.rpt``. The report reader
+fails if a run, a report, a section or a value is missing, if a run was not
+timed with the boundary delays, or if a run fails any of these checks.
 
 The files of a run are written to ``build/pnr/<run>``. ``run.txt`` holds the
 commit, top and build of the run, with a plus sign after the commit if the

@@ -275,4 +275,5 @@ Large    352555    58415.4      24277.5          725.4
 =======  ========  ===========  ===============  ======================
 
 The area contains the 13 macros of the register read copy (4471.8 um2). The
-small build was not synthesized after the split into branches.
+run predates the bank copy without reset of table writes, and the small build
+was not synthesized after the split into branches.

@@ -202,11 +202,14 @@ delay on every port. The results are given in the table below.
 =======  ========  ===========  ==============================  ================
 Build    Cells     Area (um2)   Macros                          Worst slack (ps)
 =======  ========  ===========  ==============================  ================
-Large    65449     20655.3      32 fakeram7_256x32, 4 regfile   485.8
+Large    65396     20645.5      32 fakeram7_256x32, 4 regfile   542.3
 Small    35449     17795.7      32 fakeram7_256x32, 8 regfile   507.9
 =======  ========  ===========  ==============================  ================
 
-The macros take 12108.3 um2 of the large build and 13209.0 um2 of the small
-build. The worst path in both builds runs from ``tap_amp`` through the level
-comparison and the start decision to the write address counter. The register
+The large row was measured on the present RTL and the small row before the
+disarm command and the capture port without reset. The macros take 12108.3
+um2 of the large build and 13209.0 um2 of the small build. The worst path of
+the small build runs from ``tap_amp`` through the level comparison and the
+start decision to the write address counter, and that of the large build from
+the settings taken at the arm to a product of the observation gain. The register
 file macro is fakeregfile_128x64.

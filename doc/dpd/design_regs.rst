@@ -175,9 +175,12 @@ delay on every port.
 =======  =====  ===========  ==========  ===========================================
 Build    Cells  Area (um2)   WNS (ps)    Worst path
 =======  =====  ===========  ==========  ===========================================
-Large    2480   354.5        +659.4      ``align_status`` busy to ``align_start``
+Large    2559   371.8        +601.4      ``align_status`` to ``prdata``
 Small    2337   339.8        +667.3      ``align_status`` busy to ``align_start``
 =======  =====  ===========  ==========  ===========================================
+
+The large row was measured on the present RTL and the small row before the
+disarm command and the table request without reset.
 
 The worst paths run from an input port to an output port through the busy
 check of the access cycle, and the 1000 ps of port delay is most of them.
