@@ -703,11 +703,46 @@ sources differed from it.
 Results
 =======
 
-The runs that finished are given in the table below, as printed by
-``make pnr-report``. Every run read RTL that is identical to commit 91c512c.
-The commit column names the tree of the run, and the later commits among them
-changed only layout run files. Slack is in ps, and the cell count leaves out
-fill and tap cells.
+The runs timed with the boundary constraints of section Constraints are given
+in the table below, as printed by ``make pnr-report``. Slack is in ps, the
+cell count leaves out fill and tap cells, and the last column gives the
+smallest and largest clock insertion delay of the run's flops at the BC
+corner.
+
+====================  ============  ===========  =========  ========  ========  ======  ==========  =========  ==========  =========  ==========  =====  =============
+Run                   Unit          Scope        Commit     Cells     Area      Util    WC setup    WC hold    BC setup    BC hold    Unrouted    DRC    BC tree
+                                                                      (um2)
+====================  ============  ===========  =========  ========  ========  ======  ==========  =========  ==========  =========  ==========  =====  =============
+kcf_alloc             kcf_alloc     whole        5336230    5,866     803       46%     626.8       34.7       848.4       26.7       0           0      71.1-83.8
+kcf_excess_back       kcf_excess    shell        5336230    19,879    2,837     41%     448.9       24.6       1206.4      22.3       0           0      88.0-107.3
+kcf_detect_guard      kcf_detect    submodule    5336230    29,690    3,952     44%     435.9       46.3       1000.7      27.6       0           0      105.3-130.0
+kcf_window            kcf_ctrl      submodule    5336230    1,505     180       50%     692.4       37.6       881.1       31.0       0           0      52.1-60.0
+kcf_cpg_sum           kcf_cpg       submodule    5336230    1,972     259       46%     1078.5      35.4       1325.7      28.6       0           0      48.3-60.9
+kcf_excess_mul        kcf_excess    submodule    5336230    4,405     559       41%     331.3       91.6       984.9       30.4       0           0      49.4-63.1
+kcf_fair_math         kcf_fair      submodule    5336230    7,435     944       44%     314.3       33.0       1232.7      22.8       0           0      60.0-74.6
+kcf_excess_recip      kcf_excess    submodule    5336230    8,965     1,190     41%     509.3       64.5       1243.0      27.8       0           0      63.3-81.1
+kcf_synth             kcf_synth     whole        505b8f7    25,420    5,833     41%     419.6       44.0       817.1       18.8       0           0      117.6-159.2
+kcf_regs              kcf_regs      whole        505b8f7    34,495    4,206     44%     531.3       49.0       804.1       24.4       0           0      104.1-135.0
+kcf_fair_loop         kcf_fair      submodule    505b8f7    39,534    4,514     44%     25.5        37.7       528.8       26.4       0           0      97.5-133.6
+====================  ============  ===========  =========  ========  ========  ======  ==========  =========  ==========  =========  ==========  =====  =============
+
+Every run in the table passes, with every net routed, no DRC violation and
+positive setup and hold slack at both corners with the boundary delays set on
+the routed tree. The first eight runs read commit 5336230 and the last three
+commit 505b8f7, and the RTL of each run's unit in its commit is that of the
+present RTL. The hook after clock tree synthesis found no hold violation in three runs
+and up to 1,076 endpoints with hold violations in the others, and inserted up
+to 2,035 hold buffers (``kcf_fair_loop``). The setup slack of
+``kcf_fair_loop`` at WC is the smallest of any run (25.5 ps), on a
+combinational path from the input port ``table_active`` to an output port,
+which carries both the 500 ps input delay and the 500 ps output delay of the
+port constraints. In the block that path runs between registers of
+``kcf_fair``.
+
+The runs of the table below passed under earlier constraints, with a minimum
+output delay of -20 ps and a minimum input delay of 50 ps, both from the ideal
+edge. They were not rerun with the boundary constraints, so they are not
+signed off under them.
 
 ==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
 Run                 Unit        Scope      Commit   Cells   Area    Util  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC
@@ -715,52 +750,26 @@ Run                 Unit        Scope      Commit   Cells   Area    Util  WC set
 ==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
 kcf_cancel          kcf_cancel  whole      91c512c  15,897  2,524   44%   206.8     74.8     940.6     14.7     0         0
 kcf_cpg_gen         kcf_cpg     submodule  91c512c  20,305  3,944   41%   222.6     82.1     1182.2    37.0     0         0
-kcf_cpg_sum         kcf_cpg     submodule  91c512c  1,995   261     47%   1057.1    16.7     1315.6    28.3     0         0
-kcf_fair_math       kcf_fair    submodule  ee55851  7,994   985     46%   315.9     44.0     1224.1    32.7     0         0
 kcf_fair_tap        kcf_top     submodule  bdce009  12,093  2,601   43%   357.6     51.3     1257.5    18.0     0         0
-kcf_window          kcf_ctrl    submodule  bdce009  1,558   184     51%   691.5     19.5     881.5     33.3     0         0
-kcf_excess_mul      kcf_excess  submodule  82491f8  4,405   559     41%   333.5     17.6     986.5     31.0     0         0
-kcf_excess_recip    kcf_excess  submodule  ee55851  9,126   1,201   41%   508.5     35.7     1234.2    40.1     0         0
 kcf_excess_rsqrt    kcf_excess  submodule  ee55851  12,199  1,590   41%   430.0     38.6     1240.1    31.6     0         0
 kcf_excess_front    kcf_excess  shell      ab725fe  21,758  2,737   43%   425.1     36.6     911.9     33.1     0         0
 kcf_detect_back     kcf_detect  shell      ab725fe  17,257  2,392   47%   508.9     81.5     1085.6    36.7     0         0
-kcf_alloc           kcf_alloc   whole      d3a13dd  5,866   803     46%   626.8     42.9     848.4     33.7     0         0
-kcf_synth           kcf_synth   whole      a8d50dd  25,420  5,844   41%   368.2     62.8     704.0     25.2     0         0
-kcf_excess_back     kcf_excess  shell      a8d50dd  19,922  2,840   41%   446.9     64.0     1207.0    37.5     0         0
-kcf_detect_guard    kcf_detect  submodule  7e4d792  29,798  3,960   44%   424.9     70.0     990.8     32.9     0         0
-kcf_fair_loop       kcf_fair    submodule  867fae8  39,611  4,496   44%   27.7      57.2     531.3     37.0     0         0
-kcf_regs            kcf_regs    whole      7e4d792  34,082  4,140   44%   531.9     67.6     804.5     36.2     0         0
 ==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
-
-Every run in the table passes, with every net routed, no DRC violation and
-positive setup and hold slack at both corners. The first eleven runs used the
-earlier minimum input delay of 50 ps, which is stricter on input hold than the
-present constraints, so each result holds under them. ``kcf_alloc``,
-``kcf_synth``, ``kcf_excess_back``, ``kcf_detect_guard``, ``kcf_fair_loop`` and
-``kcf_regs`` ran with the present constraints. The ``kcf_regs`` run was killed
-by the machine running out of memory in detailed routing once, when a
-gate-level compile was started beside two runs, and was continued from its
-global routing result. Commit ab725fe differs from 91c512c only in
-the split of the weight loop, and the RTL of each unit of the last six runs
-is the same in its commit as in the present RTL. ``kcf_synth`` passed clock
-tree synthesis with the present constraints, where the earlier constraints had
-reached the flow's limit of hold buffers. The setup slack of
-``kcf_fair_loop`` at WC is the smallest of any run (27.7 ps), on a
-combinational path from the input port ``table_active`` to the output port
-``update_full``, which carries both the 500 ps input delay and the 500 ps
-output delay of the port constraints. In the block that path runs between
-registers of ``kcf_fair``.
 
 Open runs
 =========
 
-The runs in the table below have not finished. The slack given for a run
-stopped in detailed routing is the flow's estimate after global routing at the
-WC corner.
+The runs in the table below have not finished.
 
 ===================  ========================================================================
 Run                  State
 ===================  ========================================================================
+kcf_cancel,          Passed under earlier constraints only (table above).
+kcf_cpg_gen,
+kcf_fair_tap,
+kcf_excess_rsqrt,
+kcf_excess_front,
+kcf_detect_back
 kcf_fair_shell       Not started.
 kcf_detect_front     Not started.
 kcf_detect_halfband  Not started.
@@ -770,9 +779,5 @@ kcf_fair_band        No run files. The unit has 109,521 cells in its unit synthe
 kcf_dpd_*            Run files for every DPD unit (section DPD layout runs), none started.
 ===================  ========================================================================
 
-The hold failures of the earlier ``kcf_alloc`` and ``kcf_synth`` runs were
-input paths, which the present minimum input delay (section Constraints)
-times as they are in the block. With it, hold repair in the clock tree
-synthesis of ``kcf_alloc`` found 17 endpoints and inserted one buffer, where
-the earlier run had found 584 and reached the flow's limit of hold buffers. No setup failure has been found in layout.
-``make pnr`` as a whole has not passed.
+No setup failure has been found in layout. ``make pnr`` as a whole has not
+passed.

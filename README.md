@@ -219,42 +219,35 @@ one config and one SDC, at corners WC and BC. A unit over 40,000 cells is laid
 out as its submodules and as shell runs of its own logic, and the
 interpolator of kcf_detect runs at the size of the small build. The runs, their
 scopes and what no run covers are given in Kohima-CFR Synthesis, Timing and
-Layout, section Layout. The table below holds every run that finished, as
-printed by `make pnr-report`, with slack in ps.
+Layout, section Layout. Hold across a unit boundary is split 25 ps after the
+clock edge at the flops, with the minimum input delay referred to the run's
+earliest flop and the minimum output delay to its latest, so every run is
+timed on its own clock tree (same document, section Constraints). The table
+below holds every run timed with these constraints, as printed by
+`make pnr-report`, with slack in ps and the smallest and largest clock
+insertion delay of the run's flops at the BC corner.
 
-| Run | Unit | Scope | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC |
-|---|---|---|---|---|---|---|---|---|---|---|
-| kcf_cancel | kcf_cancel | whole | 15,897 | 2,524 um2 | 44% | 206.8 | 74.8 | 940.6 | 14.7 | 0 |
-| kcf_cpg_gen | kcf_cpg | submodule | 20,305 | 3,944 um2 | 41% | 222.6 | 82.1 | 1182.2 | 37.0 | 0 |
-| kcf_cpg_sum | kcf_cpg | submodule | 1,995 | 261 um2 | 47% | 1057.1 | 16.7 | 1315.6 | 28.3 | 0 |
-| kcf_fair_math | kcf_fair | submodule | 7,994 | 985 um2 | 46% | 315.9 | 44.0 | 1224.1 | 32.7 | 0 |
-| kcf_fair_tap | kcf_top | submodule | 12,093 | 2,601 um2 | 43% | 357.6 | 51.3 | 1257.5 | 18.0 | 0 |
-| kcf_window | kcf_ctrl | submodule | 1,558 | 184 um2 | 51% | 691.5 | 19.5 | 881.5 | 33.3 | 0 |
-| kcf_excess_mul | kcf_excess | submodule | 4,405 | 559 um2 | 41% | 333.5 | 17.6 | 986.5 | 31.0 | 0 |
-| kcf_excess_recip | kcf_excess | submodule | 9,126 | 1,201 um2 | 41% | 508.5 | 35.7 | 1234.2 | 40.1 | 0 |
-| kcf_excess_rsqrt | kcf_excess | submodule | 12,199 | 1,590 um2 | 41% | 430.0 | 38.6 | 1240.1 | 31.6 | 0 |
-| kcf_excess_front | kcf_excess | shell | 21,758 | 2,737 um2 | 43% | 425.1 | 36.6 | 911.9 | 33.1 | 0 |
-| kcf_detect_back | kcf_detect | shell | 17,257 | 2,392 um2 | 47% | 508.9 | 81.5 | 1085.6 | 36.7 | 0 |
-| kcf_alloc | kcf_alloc | whole | 5,866 | 803 um2 | 46% | 626.8 | 42.9 | 848.4 | 33.7 | 0 |
-| kcf_synth | kcf_synth | whole | 25,420 | 5,844 um2 | 41% | 368.2 | 62.8 | 704.0 | 25.2 | 0 |
-| kcf_excess_back | kcf_excess | shell | 19,922 | 2,840 um2 | 41% | 446.9 | 64.0 | 1207.0 | 37.5 | 0 |
-| kcf_detect_guard | kcf_detect | submodule | 29,798 | 3,960 um2 | 44% | 424.9 | 70.0 | 990.8 | 32.9 | 0 |
-| kcf_fair_loop | kcf_fair | submodule | 39,611 | 4,496 um2 | 44% | 27.7 | 57.2 | 531.3 | 37.0 | 0 |
-| kcf_regs | kcf_regs | whole | 34,082 | 4,140 um2 | 44% | 531.9 | 67.6 | 804.5 | 36.2 | 0 |
+| Run | Unit | Scope | Commit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | BC tree |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| kcf_alloc | kcf_alloc | whole | 5336230 | 5,866 | 803 um2 | 46% | 626.8 | 34.7 | 848.4 | 26.7 | 0 | 71.1-83.8 |
+| kcf_excess_back | kcf_excess | shell | 5336230 | 19,879 | 2,837 um2 | 41% | 448.9 | 24.6 | 1206.4 | 22.3 | 0 | 88.0-107.3 |
+| kcf_detect_guard | kcf_detect | submodule | 5336230 | 29,690 | 3,952 um2 | 44% | 435.9 | 46.3 | 1000.7 | 27.6 | 0 | 105.3-130.0 |
+| kcf_window | kcf_ctrl | submodule | 5336230 | 1,505 | 180 um2 | 50% | 692.4 | 37.6 | 881.1 | 31.0 | 0 | 52.1-60.0 |
+| kcf_cpg_sum | kcf_cpg | submodule | 5336230 | 1,972 | 259 um2 | 46% | 1078.5 | 35.4 | 1325.7 | 28.6 | 0 | 48.3-60.9 |
+| kcf_excess_mul | kcf_excess | submodule | 5336230 | 4,405 | 559 um2 | 41% | 331.3 | 91.6 | 984.9 | 30.4 | 0 | 49.4-63.1 |
+| kcf_fair_math | kcf_fair | submodule | 5336230 | 7,435 | 944 um2 | 44% | 314.3 | 33.0 | 1232.7 | 22.8 | 0 | 60.0-74.6 |
+| kcf_excess_recip | kcf_excess | submodule | 5336230 | 8,965 | 1,190 um2 | 41% | 509.3 | 64.5 | 1243.0 | 27.8 | 0 | 63.3-81.1 |
+| kcf_synth | kcf_synth | whole | 505b8f7 | 25,420 | 5,833 um2 | 41% | 419.6 | 44.0 | 817.1 | 18.8 | 0 | 117.6-159.2 |
+| kcf_regs | kcf_regs | whole | 505b8f7 | 34,495 | 4,206 um2 | 44% | 531.3 | 49.0 | 804.1 | 24.4 | 0 | 104.1-135.0 |
+| kcf_fair_loop | kcf_fair | submodule | 505b8f7 | 39,534 | 4,514 um2 | 44% | 25.5 | 37.7 | 528.8 | 26.4 | 0 | 97.5-133.6 |
 
-The first nine runs read RTL identical to commit 91c512c in logic, and
-kcf_excess_front and kcf_detect_back read commit ab725fe, whose RTL differs
-from it only in the split of the weight loop. These eleven runs used the
-earlier minimum input delay of 50 ps, which is stricter on input hold than the
-present constraints (Kohima-CFR Synthesis, Timing and Layout, section
-Constraints), so each result holds under them. The other runs used the present
-constraints: kcf_alloc read commit d3a13dd, kcf_synth and kcf_excess_back read
-commit a8d50dd, kcf_detect_guard and kcf_regs read commit 7e4d792 and kcf_fair_loop commit
-867fae8, and the RTL of each of these units is that of this commit. Since its
-run, kcf_fair_tap has gained the difference output of the band estimate, which
-adds two flops and exposes the registered differences as a port. Every run in the table passes, with every
-net routed, no DRC violation and positive setup and hold slack at both
-corners. The runs that did not finish are listed under Known issues, so
+The first eight runs read commit 5336230 and the last three commit 505b8f7,
+and the RTL of each run's unit is that of this commit. Every run in the table
+passes, with every net routed, no DRC violation and positive setup and hold
+slack at both corners. kcf_cancel, kcf_cpg_gen, kcf_fair_tap,
+kcf_excess_rsqrt, kcf_excess_front and kcf_detect_back passed only under the
+earlier constraints (minimum input delay 50 ps and minimum output delay -20 ps
+from the ideal edge) and are listed under Known issues with their figures, so
 `make pnr` as a whole has not passed.
 
 Verification figures, each from the make target named:
@@ -429,8 +422,8 @@ other failure, such as a mismatch against the model, an assertion or a stop.
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
 | Sum of the log weights with a carrier at a bound | An update without a clamp keeps the sum of the log weights of the carriers in use exactly. When the first clamp holds a carrier at FAIR_FLOOR or FAIR_CEILING, the second clamp takes back that carrier's share of the recentring shift, so the sum moves and the move stays after the carrier leaves the bound (Carrier weights, Controller). With the reset bounds this needs one carrier more than 4 (log2) from the mean of the carriers in use, a weight ratio above 64 with three carriers. A silent carrier then keeps a larger share of the pulse than before, 34.6% instead of 25% in a model case of three carriers in use that needed a ratio of 128 and then equal weights. |
 | Whole-block synthesis of the large build | `make synth` of the large build was last run on commit 91c512c, before the band estimate path, and takes about two hours and 5 GB, which did not fit beside the layout runs. The small build was synthesized whole with the path and meets the clock with 344.9 ps, and kcf_fair_band of the large build meets it alone with 497.8 ps (`make synth-unit-kcf_fair_band`). |
-| Layout runs not finished | kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 40,000 cells takes up to 10 GB in detailed routing. |
-| Layout coverage | The three narrower multipliers of kcf_excess, kcf_fair_band, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. |
+| Layout runs not finished | Six runs passed only under the earlier hold constraints (minimum input delay 50 ps, minimum output delay -20 ps, from the ideal edge) and were not rerun with the boundary constraints: kcf_cancel (BC hold 14.7 ps then), kcf_cpg_gen (37.0), kcf_fair_tap (18.0, before it gained the difference output), kcf_excess_rsqrt (31.6), kcf_excess_front (33.1) and kcf_detect_back (36.7). kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 40,000 cells takes up to 11 GB in detailed routing. |
+| Layout coverage | The three narrower multipliers of kcf_excess, kcf_fair_band, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. Hold across a unit boundary holds in the block only if the block's clock tree reaches both units with no more skew than each run's own tree, and that tree is not built. |
 | Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and on the DPD netlists the reset checks of both builds and one shortened smoke test (gate_smoke) on the small build. The CFR netlists predate the present kcf_fair_loop_dp, kcf_synth and kcf_regs, and the DPD netlists predate the disarm command and the write fields without reset of the capture memories and tables, whose flops without reset only a run from X on the netlist can show to leave every control output known. The large CFR netlist was last checked before the band estimate path, and gate_smoke has not run on the large DPD netlist, because it needs two to three hours at about 1.5 to 2 cycles per second. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
 | DPD planted faults run before their table was committed | The first run of DPD rows 39 to 54 started about 14 minutes before the drawn rows were committed. The committed rows are those of the draw without change. |
 | DPD layout | kcf_dpd_lut and kcf_dpd_act are split into one module per branch (kcf_dpd_lut_branch, kcf_dpd_act_branch), and every DPD unit has layout runs of 2,518 to 32,253 cells from the flow's synthesis (make pnr, runs kcf_dpd_*), but no DPD run has been laid out yet, because the layout slots went to the CFR runs. Whether placement accepts the escaped port names of the DPD shell runs is untested. |
