@@ -94,12 +94,11 @@ Results
 
 The figures per module are given in the table below. They were measured
 with ``make coverage`` from a clean build folder, on every top-level test
-that passes (31 in the large build and 29 in the small) and with the unit
+that passes (32 in the large build and 30 in the small) and with the unit
 testbenches of detection, correction, the control cluster, the weight loop,
 the band transform and the band sums. The known failures (papr_mixed and
-papr_edges in the small build) did not contribute. The run took 626 s on a
-host shared with other builds, with the compilation of its instrumented
-models. The merged figures are 99.3% of lines and 98.8% of branches.
+papr_edges in the small build) did not contribute. The run was part of a CI run of 1422 s in all, beside the other stages. The
+merged figures are 99.4% of lines and 98.8% of branches.
 
 ==================  =====================  ===================
 Module              Lines                  Branches
@@ -129,7 +128,7 @@ kcf_fair_band       77/77 (100%)           48/48 (100%)
 kcf_fair_div        23/23 (100%)           12/12 (100%)
 kcf_fair_log        24/24 (100%)           10/10 (100%)
 kcf_fair_loop       89/89 (100%)           10/10 (100%)
-kcf_fair_loop_dp    151/158 (95.6%)        54/56 (96.4%)
+kcf_fair_loop_dp    171/178 (96.1%)        70/72 (97.2%)
 kcf_fair_math       107/107 (100%)         34/34 (100%)
 kcf_fair_operand    33/33 (100%)           10/10 (100%)
 kcf_fair_tap        25/25 (100%)           12/12 (100%)
@@ -138,15 +137,15 @@ kcf_iteration       3/3 (100%)             2/2 (100%)
 kcf_ram_1p          1/1 (100%)             4/4 (100%)
 kcf_ram_1r1w        2/2 (100%)             4/4 (100%)
 kcf_recip           13/13 (100%)           10/10 (100%)
-kcf_regs            189/189 (100%)         66/66 (100%)
+kcf_regs            195/195 (100%)         70/70 (100%)
 kcf_rsqrt           13/13 (100%)           12/12 (100%)
 kcf_rst_sync        1/1 (100%)             2/2 (100%)
 kcf_stats           83/83 (100%)           11/12 (91.7%)
-kcf_synth           60/60 (100%)           34/34 (100%)
+kcf_synth           62/62 (100%)           36/36 (100%)
 kcf_synth_dp        108/110 (98.2%)        23/24 (95.8%)
 kcf_top             6/6 (100%)             4/4 (100%)
 kcf_window          51/51 (100%)           14/14 (100%)
-All                 1674/1685 (99.3%)      720/729 (98.8%)
+All                 1702/1713 (99.4%)      742/751 (98.8%)
 ==================  =====================  ===================
 
 **********

@@ -99,7 +99,7 @@ Results
 =======
 
 The figures per module are given in the table below. They were measured with
-``make dpd-coverage`` on every top-level test, all of which passed (38 in the large build and 37 in the small),
+``make dpd-coverage`` on every top-level test, all of which passed (45 in the large build and 44 in the small),
 and on the five unit testbenches. The known-failures list of the DPD was
 empty.
 
@@ -110,20 +110,20 @@ kcf_dpd_act         22/22 (100%)           18/18 (100%)
 kcf_dpd_act_branch  13/13 (100%)           8/8 (100%)
 kcf_dpd_align       83/83 (100%)           56/56 (100%)
 kcf_dpd_align_post  218/218 (100%)         60/64 (93.8%)
-kcf_dpd_capture     41/41 (100%)           20/20 (100%)
+kcf_dpd_capture     52/52 (100%)           18/18 (100%)
 kcf_dpd_corr        73/73 (100%)           50/50 (100%)
 kcf_dpd_div         13/13 (100%)           16/16 (100%)
 kcf_dpd_env         37/37 (100%)           14/14 (100%)
 kcf_dpd_frac        46/48 (95.8%)          11/12 (91.7%)
 kcf_dpd_isqrt       18/18 (100%)           6/6 (100%)
-kcf_dpd_lut         31/31 (100%)           18/18 (100%)
+kcf_dpd_lut         33/33 (100%)           18/18 (100%)
 kcf_dpd_lut_branch  50/50 (100%)           22/22 (100%)
-kcf_dpd_obs         27/27 (100%)           32/32 (100%)
+kcf_dpd_obs         30/30 (100%)           32/32 (100%)
 kcf_dpd_obs_gain    22/24 (91.7%)          3/4 (75.0%)
-kcf_dpd_regs        208/212 (98.1%)        50/50 (100%)
+kcf_dpd_regs        209/213 (98.1%)        54/54 (100%)
 kcf_dpd_stats       37/37 (100%)           5/6 (83.3%)
 kcf_dpd_top         13/13 (100%)           8/8 (100%)
-All                 952/960 (99.2%)        397/404 (98.3%)
+All                 969/977 (99.2%)        399/406 (98.3%)
 ==================  =====================  =====================
 
 The figures of each build alone are printed by the report step for
@@ -133,9 +133,9 @@ checked.
 ==================  =====================  =====================
 Build               Lines                  Branches
 ==================  =====================  =====================
-Large               952/960 (99.2%)        394/404 (97.5%)
-Small               943/951 (99.2%)        382/392 (97.4%)
-Both, merged        952/960 (99.2%)        397/404 (98.3%)
+Large               969/977 (99.2%)        396/406 (97.5%)
+Small               960/968 (99.2%)        384/394 (97.5%)
+Both, merged        969/977 (99.2%)        399/406 (98.3%)
 ==================  =====================  =====================
 
 Exclusions

@@ -260,7 +260,7 @@ Verification figures, each from the make target named:
 | Top-level tests, both builds | 32 tests per build: all 32 pass in the large build, and 30 pass in the small with 2 known failures | `make test` |
 | Unit tests (detection, correction, control cluster, weight loop, band FFT, band sums) | all pass in both builds | `make test` |
 | Seed sweep, 23 tests on ten further seeds, both builds | 460 of 460 runs pass on commit 867fae8, before the weight update gave its remainders back and the prototype port changed. On the present RTL fair_swap, fair_drift and fair_mean pass 60 of 60 runs | `make sweep`, `make sweep SWEEP_TESTS="fair_swap fair_mean fair_drift"` |
-| Line and branch coverage, merged over both builds | 99.3% of lines, 98.8% of branches, every cover point of the test plan hit | `make coverage` |
+| Line and branch coverage, merged over both builds | 99.4% of lines, 98.8% of branches, every cover point of the test plan hit | `make coverage` |
 | Formal proofs of allocation (first and later iteration) and generator ownership, both builds | 6 proofs complete by k-induction (unbounded), 4 cover runs reach every cover | `make formal` |
 | Planted faults (rows 1 to 38 and 55 to 59 of the mutant table) | 32 of 32 active rows killed, 1 proved equivalent by eqy with SymbiYosys in both builds, 1 waived | `make mutants`, `make mutants-eqy` |
 | Netlist of the small build from unknown state in Icarus | every control output known for 200 cycles after reset, on the netlist of commit 7e4d792, before the present kcf_fair_loop_dp, kcf_synth and kcf_regs | `make gate-x` |
