@@ -10,7 +10,11 @@ PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
              kcf_detect_guard kcf_detect_halfband kcf_detect_front kcf_detect_back \
              kcf_fair_tap kcf_window
 PNR_OUT   ?= $(BUILD_DIR)/pnr
-PNR_CORES ?= 2
+
+# Two runs at a time fit the memory of a 24 GB machine, and the cores are
+# shared between them
+PNR_JOBS  ?= 2
+PNR_CORES ?= $(shell echo $$(( ($$(nproc) + $(PNR_JOBS) - 1) / $(PNR_JOBS) )))
 
 # DPD actuator runs, whose run files read the DPD file list
 PNR_DPD_RUNS := kcf_dpd_env kcf_dpd_lut_branch kcf_dpd_lut_shell \
@@ -22,13 +26,18 @@ PNR_RUNS     += $(PNR_DPD_RUNS)
 
 # A larger run needs more memory than a shared machine can give
 PNR_MAX_CELLS ?= 40000
-PNR_FLOW  ?= $(MAKE) --no-print-directory -C $(FLOW_HOME)
+PNR_FLOW  ?= $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME)
 
 .PHONY: pnr pnr-report $(PNR_RUNS:%=pnr-unit-%) $(PNR_RUNS:%=pnr-corners-%) \
         $(PNR_RUNS:%=pnr-latency-%)
 
-pnr: $(PNR_RUNS:%=pnr-unit-%)
-	$(MAKE) --no-print-directory pnr-report
+# Every run is taken through the flow even after a failure, and the table
+# then names each run that failed or is missing
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_RUNS:%=pnr-unit-%) || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
 
 pnr-report:
 	python3 scripts/pnr_report.py --out $(PNR_OUT) $(PNR_RUNS)

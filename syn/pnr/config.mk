@@ -82,9 +82,27 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION ?= 40
+export CORE_MARGIN = 2
+
+# The die grows past the utilization target where its edge cannot hold every
+# pin. The pin placer spaces pins two tracks of M4 or M5 apart (0.096 um), and
+# a quarter more edge is left for the corners and the routing into the pins.
+PNR_UTILIZATION ?= 40
+PNR_SYNTH_STAT  := $(WORK_HOME)/reports/$(PLATFORM)/$(DESIGN_NICKNAME)/base/synth_stat.txt
+
+ifneq ($(wildcard $(PNR_SYNTH_STAT)),)
+PNR_CORE_UTILIZATION := $(shell python3 $(PNR_HOME)/syn/pnr/utilization.py \
+                          --stat $(PNR_SYNTH_STAT) --target $(PNR_UTILIZATION) \
+                          --margin $(CORE_MARGIN) --pin-pitch 0.096 --spare 1.25)
+ifeq ($(PNR_CORE_UTILIZATION),)
+$(error no core utilization from $(PNR_SYNTH_STAT))
+endif
+else
+PNR_CORE_UTILIZATION := $(PNR_UTILIZATION)
+endif
+
+export CORE_UTILIZATION  = $(PNR_CORE_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 
 # -----------------------------------------------------------------------------
