@@ -246,3 +246,13 @@ report_checks -path_delay max -group_path_count $worst_count -endpoint_path_coun
 dict for {key pin} $group_pin {
   report_checks -path_delay max -to $pin -fields $fields -digits 1 >> $path_file
 }
+
+# -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+
+# A path that misses the clock fails the run, after the reports are written
+if {$wns < 0} {
+  puts "Error: worst setup slack is $wns ps, with $failing_count failing endpoints"
+  exit 1
+}

@@ -42,7 +42,7 @@ SYN_STD_LIBS    := $(SYN_STD_NAMES:%=$(SYN_LIB_DIR)/%.lib)
 SYN_MACRO_LIBS  := $(SYN_MACRO_NAMES:%=$(SYN_LIB_DIR)/%.lib)
 SYN_SECTIONS    := Run Setup "Worst paths" Stages Cells "End of report"
 
-.PHONY: synth synth-units synth-dpd $(SYN_UNITS:%=synth-unit-%) $(SYN_DPD_UNITS:%=synth-unit-%)
+.PHONY: synth synth-cfr synth-units synth-dpd $(SYN_UNITS:%=synth-unit-%) $(SYN_DPD_UNITS:%=synth-unit-%)
 
 # -----------------------------------------------------------------------------
 # Liberty files
@@ -103,7 +103,10 @@ define syn_run
 	@sed -n '/^Run$$/,/^Worst paths$$/p' $(2)/report.txt | grep -v -e '^---' -e '^Worst paths$$'
 endef
 
-synth: rtl/kcf_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
+# Both blocks, the CFR first
+synth: synth-cfr synth-dpd
+
+synth-cfr: rtl/kcf_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)
 	$(call syn_run,$(SYN_TOP),$(SYN_OUT),rtl/kcf_$(SYN_BUILD).f)
 
 synth-units: $(SYN_UNITS:%=synth-unit-%)
