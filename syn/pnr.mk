@@ -8,7 +8,9 @@ PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
              kcf_excess_mul kcf_excess_recip kcf_excess_rsqrt \
              kcf_excess_front kcf_excess_back \
              kcf_detect_guard kcf_detect_halfband kcf_detect_front kcf_detect_back \
-             kcf_fair_tap kcf_window
+             kcf_fair_tap kcf_window \
+             kcf_fair_band_fold0 kcf_fair_band_fold1 kcf_fair_band_fft_first \
+             kcf_fair_band_fft kcf_fair_band_join kcf_fair_band_sum kcf_fair_band_shell
 PNR_OUT   ?= $(BUILD_DIR)/pnr
 
 # Two runs at a time fit the memory of a 24 GB machine, and the cores are
