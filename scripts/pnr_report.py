@@ -156,8 +156,13 @@ def main():
     header += [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
     header += ["Unrouted", "DRC", "Boundary", "BC tree"]
 
+    # A run file that make pnr does not take would leave its logic unchecked
     rows = []
-    failed = []
+    failed = [
+        f"{path.stem}: {path} is not among the runs"
+        for path in sorted(args.settings.glob("*.mk"))
+        if path.stem != "config" and path.stem not in args.runs
+    ]
     for name in args.runs:
         try:
             row, problems = unit_row(args.out, args.settings, name)

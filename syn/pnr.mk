@@ -16,6 +16,9 @@ PNR_OUT   ?= $(BUILD_DIR)/pnr
 # Two runs at a time fit the memory of a 24 GB machine, and the cores are
 # shared between them
 PNR_JOBS  ?= 2
+ifeq ($(filter-out 0,$(PNR_JOBS)),)
+$(error PNR_JOBS must be 1 or more)
+endif
 PNR_CORES ?= $(shell echo $$(( ($$(nproc) + $(PNR_JOBS) - 1) / $(PNR_JOBS) )))
 
 # DPD actuator runs, whose run files read the DPD file list
@@ -42,6 +45,7 @@ pnr:
 	exit $$status
 
 pnr-report:
+	$(call need_tool,python3)
 	python3 scripts/pnr_report.py --out $(PNR_OUT) $(PNR_RUNS)
 
 # -----------------------------------------------------------------------------
@@ -52,16 +56,20 @@ pnr-report:
 # the report only.
 pnr_setting = $(or $(shell sed -n 's/^PNR_$(2) *[:?]*= *//p' syn/pnr/$(1).mk),$(3))
 
-# The commit, top and build are written before the run, so that the table can
-# name them. A plus sign marks sources that differ from the commit.
+# A run starts from an empty folder, because the flow's steps do not depend on
+# the settings. The commit, top and build are written before the run, so that
+# the table can name them. A plus sign marks sources or layout settings that
+# differ from the commit.
 $(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf.sdc \
                                       syn/pnr/boundary.tcl syn/pnr/boundary_cts.tcl
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	$(call need_tool,openroad)
 	$(call need_tool,$(YOSYS))
+	$(call need_tool,python3)
+	@rm -rf $(PNR_OUT)/$*
 	@mkdir -p $(PNR_OUT)/$*
 	@commit=$$(git rev-parse --short=7 HEAD); \
-	git diff --quiet HEAD -- rtl syn/kcf_ram_1p.sv syn/kcf_ram_1r1w.sv || commit=$$commit+; \
+	git diff --quiet HEAD -- rtl syn/kcf_ram_1p.sv syn/kcf_ram_1r1w.sv syn/pnr || commit=$$commit+; \
 	echo "$$commit $(call pnr_setting,$*,TOP,$*) $(call pnr_setting,$*,BUILD,large)" \
 	  > $(PNR_OUT)/$*/run.txt
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
@@ -81,16 +89,16 @@ $(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf
 # Slack of each corner from the routed design and its extracted parasitics
 $(PNR_RUNS:%=pnr-corners-%): pnr-corners-%:
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* \
+	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* NUM_CORES=$(PNR_CORES) \
 	  RUN_SCRIPT=$(abspath syn/pnr/corners.tcl) RUN_LOG_NAME_STEM=6_corners \
 	  run 2>&1 | tee $(PNR_OUT)/$*/corners.log
 	@! grep -E "^(\[ERROR|Error)" $(PNR_OUT)/$*/corners.log
 
 # Clock insertion delay and clock-to-output of a routed run, which the report
-# checks against the budget of the layout constraints
+# prints beside its table
 $(PNR_RUNS:%=pnr-latency-%): pnr-latency-%:
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* \
+	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* NUM_CORES=$(PNR_CORES) \
 	  RUN_SCRIPT=$(abspath syn/pnr/latency.tcl) RUN_LOG_NAME_STEM=6_latency \
 	  run 2>&1 | tee $(PNR_OUT)/$*/latency.log
 	@! grep -E "^(\[ERROR|Error)" $(PNR_OUT)/$*/latency.log

@@ -94,7 +94,8 @@ define syn_run
 	SYN_TIME=$(2)/yosys.time \
 	SYN_REPORT=$(2)/report.txt \
 	SYN_PATHS=$(2)/paths.txt \
-	$(STA) -no_splash -exit syn/sta.tcl > $(2)/sta.log 2>&1
+	$(STA) -no_splash -exit syn/sta.tcl > $(2)/sta.log 2>&1 || \
+	  { tail -n 3 $(2)/sta.log >&2; exit 1; }
 	@! grep -E "^Error" $(2)/sta.log
 	@for section in $(SYN_SECTIONS); do \
 	  grep -qx "$$section" $(2)/report.txt || \
@@ -103,7 +104,7 @@ define syn_run
 	@sed -n '/^Run$$/,/^Worst paths$$/p' $(2)/report.txt | grep -v -e '^---' -e '^Worst paths$$'
 endef
 
-# Both blocks, the CFR first
+# Both blocks
 synth: synth-cfr synth-dpd
 
 synth-cfr: rtl/kcf_$(SYN_BUILD).f $(SYN_STD_LIBS) $(SYN_MACRO_LIBS)

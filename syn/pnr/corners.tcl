@@ -4,7 +4,18 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# The routed design is loaded as load_design does, but with the project's own
+# constraints in place of the flow's copy, so that nothing a flow step or hook
+# added to that copy reaches the sign-off
+source_env_var_if_exists PLATFORM_TCL
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+read_db {*}[hier_options] $::env(RESULTS_DIR)/6_final.odb
+read_sdc $::env(SDC_FILE)
+if {[file exists $::env(PLATFORM_DIR)/derate.tcl]} {
+  source $::env(PLATFORM_DIR)/derate.tcl
+}
+source $::env(PLATFORM_DIR)/setRC.tcl
 
 # The routed parasitics are read for every corner, as in the final report
 read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -31,7 +42,7 @@ foreach corner $::env(CORNERS) {
       error "no $check path at corner $corner"
     }
     set slack [get_property [lindex $paths 0] slack]
-    puts $handle [format "%-4s %-6s %10.1f" $corner $check $slack]
+    puts $handle [format "%-4s %-6s %12.3f" $corner $check $slack]
   }
 }
 puts $handle "End of slack"
