@@ -10,7 +10,9 @@ PNR_RUNS  := kcf_alloc kcf_cancel kcf_regs kcf_cpg_gen kcf_cpg_sum \
              kcf_detect_guard kcf_detect_halfband kcf_detect_front kcf_detect_back \
              kcf_fair_tap kcf_window \
              kcf_fair_band_fold0 kcf_fair_band_fold1 kcf_fair_band_fft_first \
-             kcf_fair_band_fft kcf_fair_band_join kcf_fair_band_sum kcf_fair_band_shell
+             kcf_fair_band_fft kcf_fair_band_join kcf_fair_band_sum kcf_fair_band_shell \
+             kcf_alloc_next kcf_cancel_mid kcf_cpg_shell kcf_excess_mul_root \
+             kcf_excess_mul_thr kcf_ctrl_shell kcf_top_shell
 PNR_OUT   ?= $(BUILD_DIR)/pnr
 
 # Two runs at a time fit the memory of a 24 GB machine, and the cores are
@@ -26,7 +28,7 @@ PNR_DPD_RUNS := kcf_dpd_env kcf_dpd_lut_branch kcf_dpd_lut_shell \
                 kcf_dpd_act_branch kcf_dpd_act_shell \
                 kcf_dpd_obs_frac kcf_dpd_obs_gain kcf_dpd_obs_shell \
                 kcf_dpd_align_corr_front kcf_dpd_align_corr_back \
-                kcf_dpd_align_post kcf_dpd_align_shell kcf_dpd_regs
+                kcf_dpd_align_post kcf_dpd_align_shell kcf_dpd_regs kcf_dpd_top_shell
 PNR_RUNS     += $(PNR_DPD_RUNS)
 
 # A larger run needs more memory than a shared machine can give

@@ -87,7 +87,8 @@ export CORE_MARGIN = 2
 # The die grows past the utilization target where its edge cannot hold every
 # pin. The pin placer spaces pins two tracks of M4 or M5 apart (0.096 um) and
 # keeps positions free at each corner. A quarter more edge is left for the
-# routing into the pins, and 2 um more on each side for the corners.
+# routing into the pins, and 2 um more on each side for the corners. The core
+# is at least two pitches of the M5 and M6 power straps wide.
 PNR_UTILIZATION ?= 40
 PNR_SYNTH_STAT  := $(WORK_HOME)/reports/$(PLATFORM)/$(DESIGN_NICKNAME)/base/synth_stat.txt
 
@@ -95,7 +96,7 @@ ifneq ($(wildcard $(PNR_SYNTH_STAT)),)
 PNR_CORE_UTILIZATION := $(shell python3 $(PNR_HOME)/syn/pnr/utilization.py \
                           --stat $(PNR_SYNTH_STAT) --target $(PNR_UTILIZATION) \
                           --margin $(CORE_MARGIN) --pin-pitch 0.096 --spare 1.25 \
-                          --corner 2)
+                          --corner 2 --min-core 10.8)
 ifeq ($(PNR_CORE_UTILIZATION),)
 $(error no core utilization from $(PNR_SYNTH_STAT))
 endif

@@ -23,6 +23,7 @@ def main():
     parser.add_argument("--pin-pitch", type=float, required=True)
     parser.add_argument("--spare", type=float, required=True)
     parser.add_argument("--corner", type=float, required=True)
+    parser.add_argument("--min-core", type=float, required=True)
     args = parser.parse_args()
 
     # The flow's netlist is flat, so the statistics hold the top alone
@@ -38,12 +39,11 @@ def main():
     pins = int(ports[0])
 
     # Die side at which the edge holds every pin, with the spare and the
-    # positions that the placer keeps free at each corner
+    # positions that the placer keeps free at each corner, and a core wide
+    # enough for the power straps
     side = pins * args.pin_pitch * args.spare / 4 + args.corner
-    core = side - 2 * args.margin
-    utilization = args.target
-    if core > 0:
-        utilization = min(utilization, 100 * area / core**2)
+    core = max(side - 2 * args.margin, args.min_core)
+    utilization = min(args.target, 100 * area / core**2)
 
     # Rounded down, so the die is never smaller than the pins need
     utilization = math.floor(utilization * 100) / 100
