@@ -28,3 +28,33 @@ if { [env_var_exists_and_non_empty PNR_SHELL_DROP] } {
   }
   delete -port {*}$selection
 }
+
+# A port that only passes a net from an input to an output holds no logic of
+# the run, and each end of it would be timed against the run's own clock tree.
+# Such outputs are removed, and so are the inputs that are left unused. A port
+# of which only some bits go is split into bits first. The buffers of the
+# frontend's assignments are removed before the ports are read.
+set ports_script [file join [file dirname [info script]] shell_ports.py]
+
+proc shell_ports {top script} {
+  set ports_json [file join $::env(OBJECTS_DIR) shell_ports.json]
+  yosys opt_clean
+  yosys write_json $ports_json
+  return [exec python3 $script --json $ports_json --top $top]
+}
+
+set split {}
+foreach {action name} [shell_ports $top $ports_script] {
+  if {$action eq "split"} {
+    lappend split $top/w:[string map {[ ? ] ?} $name]
+  }
+}
+if {[llength $split] > 0} {
+  splitnets -ports {*}$split
+}
+foreach {action name} [shell_ports $top $ports_script] {
+  if {$action eq "split"} {
+    error "shell port $name is still to be split"
+  }
+  delete -port $top/w:[string map {[ ? ] ?} $name]
+}
