@@ -33,6 +33,10 @@ PNR_RUNS     += $(PNR_DPD_RUNS)
 
 # A larger run needs more memory than a shared machine can give
 PNR_MAX_CELLS ?= 40000
+
+# A run of 40,000 cells takes about 12 GB in detailed routing, so runs above
+# this size take a lock and never overlap
+PNR_LARGE_CELLS ?= 30000
 PNR_FLOW  ?= $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME)
 
 .PHONY: pnr pnr-report $(PNR_RUNS:%=pnr-unit-%) $(PNR_RUNS:%=pnr-corners-%) \
@@ -68,6 +72,7 @@ $(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf
 	$(call need_tool,openroad)
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,python3)
+	$(call need_tool,flock)
 	@rm -rf $(PNR_OUT)/$*
 	@mkdir -p $(PNR_OUT)/$*
 	@commit=$$(git rev-parse --short=7 HEAD); \
@@ -81,8 +86,10 @@ $(PNR_RUNS:%=pnr-unit-%): pnr-unit-%: syn/pnr/config.mk syn/pnr/%.mk syn/pnr/kcf
 	  $(PNR_OUT)/$*/reports/asap7/$*/base/synth_stat.txt | head -1); \
 	test -n "$$cells" || { echo "error: no cell count in the synthesis of $*" >&2; exit 1; }; \
 	test $$cells -le $(PNR_MAX_CELLS) || \
-	  { echo "error: $* has $$cells cells, over the $(PNR_MAX_CELLS) of one run" >&2; exit 1; }
-	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  { echo "error: $* has $$cells cells, over the $(PNR_MAX_CELLS) of one run" >&2; exit 1; }; \
+	lock=; \
+	if [ $$cells -gt $(PNR_LARGE_CELLS) ]; then lock="flock $(abspath $(PNR_OUT))/large.lock"; fi; \
+	$$lock $(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_OUT)/$*) PNR_RUN=$* NUM_CORES=$(PNR_CORES) \
 	  finish 2>&1 | tee -a $(PNR_OUT)/$*/flow.log
 	$(MAKE) --no-print-directory pnr-corners-$*
