@@ -383,6 +383,14 @@ input beat 0 reaches it, so no unwritten word is ever output. The input delay
 of the energy measurement is read only for output beats, so it is never read
 before it is written either.
 
+kcf_rst_sync has two outputs, taken from two flops that are reset and loaded
+alike, so they are equal in every cycle. The synchronized reset
+(``rst_n_sync``) drives reset pins only. The copy (``released``) gates
+``s_axis_tready``, ``s_pwr_tready``, ``pready`` and ``m_axis_tvalid``, which
+are low while reset is asserted and for two clock edges after its release.
+Because the reset net carries no data load, the synthesis constraints leave
+the reset pins untimed without hiding a path to a port.
+
 The pulse memories are written only by a pass, which writes every word that a
 generator reads, and reset leaves both banks invalid. A word spoilt by a reset
 is therefore never read. The prototype memory keeps its contents for the next

@@ -176,9 +176,9 @@ placement.
 Exceptions
 ==========
 
-The exceptions of the table below all apply to the reset. The reset tree is not
-buffered before placement, so its delays would be meaningless, and only data
-pins are timed here.
+The two exceptions in the table below apply to the reset. The reset tree is
+not buffered before placement, so its delays would be meaningless, and the
+reset pins are not timed here.
 
 ====================================================  =========================
 Exception                                             Paths removed
@@ -186,9 +186,14 @@ Exception                                             Paths removed
 ``set_false_path -from`` the port ``rst_n``           From the reset port
 ``set_false_path -to`` the pins ``RESETN``, ``SETN``  Recovery and removal
                                                       checks
-``set_false_path -through`` the nets on those pins    Data paths through the
-                                                      reset net (stream ready)
 ====================================================  =========================
+
+The synchronized reset net drives reset pins only. The ports that are held low
+in reset (stream ready and valid, APB ready and the DPD interrupt) and the
+observation valid of the DPD capture are gated by a copy of it, which
+``kcf_rst_sync`` takes from a flop of its own. These paths are timed as data. The copy flop carries a keep
+attribute, because synthesis would otherwise merge it with the second
+synchronizer stage and put the data loads back on the reset net.
 
 *******
 Results
@@ -324,14 +329,18 @@ What Was Not Run
 The synthesis runs above have no placement, clock tree or parasitics, so every
 wire has zero load and the clock is ideal. Their hold was checked with the
 ideal clock only, and the fast corner was not analyzed. The reset exceptions
-hold only for this analysis before placement. The gate-level runs of the
-small netlist are described in Verification Plan, section Gate-level
-simulation. The small build was not synthesized whole on the current RTL, and
-its units were not synthesized one by one. ``kcf_detect`` and ``kcf_alloc``
-were not synthesized again after they took their transfer types as
-parameters, and ``kcf_cancel`` not after the pulse write and counter changes,
-because none of these changes altered their logic. Only ``kcf_ctrl`` and
-``kcf_regs`` were synthesized with ripple carries.
+hold only for this analysis before placement. The block results above were
+measured with a further exception on every path through the reset net, and
+neither block has been synthesized whole since it was removed. The present
+constraints were read in a run of ``kcf_dpd_regs``, which holds no reset
+synchronizer. The gate-level runs of the small netlist are described in
+Verification Plan, section Gate-level simulation. The small build was not
+synthesized whole on the current RTL, and its units were not synthesized one
+by one. ``kcf_detect`` and ``kcf_alloc`` were not synthesized again after they
+took their transfer types as parameters, and ``kcf_cancel`` not after the
+pulse write and counter changes, because none of these changes altered their
+logic. Only ``kcf_ctrl`` and ``kcf_regs`` were synthesized with ripple
+carries.
 
 ******
 Layout

@@ -52,11 +52,13 @@ module kcf_dpd_top #(
   // ---------------------------------------------------------------------------
 
   logic rst_n_sync;
+  logic released;
 
   kcf_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_n_sync(rst_n_sync)
+      .rst_n_sync(rst_n_sync),
+      .released  (released)
   );
 
   // ---------------------------------------------------------------------------
@@ -86,7 +88,7 @@ module kcf_dpd_top #(
       .out_data (in_stream)
   );
 
-  assign s_axis_tready = in_ready && rst_n_sync;
+  assign s_axis_tready = in_ready && released;
 
   // Both terms are flop outputs of the slices
   assign step = in_valid && out_room;
@@ -169,8 +171,8 @@ module kcf_dpd_top #(
       .irq         (regs_irq)
   );
 
-  assign pready = apb_ready && rst_n_sync;
-  assign irq    = regs_irq && rst_n_sync;
+  assign pready = apb_ready && released;
+  assign irq    = regs_irq && released;
 
   // ---------------------------------------------------------------------------
   // Envelope, tables and actuator
@@ -272,7 +274,7 @@ module kcf_dpd_top #(
       .out_data (m_axis_stream)
   );
 
-  assign m_axis_tvalid = out_valid && rst_n_sync;
+  assign m_axis_tvalid = out_valid && released;
   assign m_axis_tdata  = m_axis_stream.beat;
   assign m_axis_tuser  = m_axis_stream.user;
 
@@ -290,8 +292,8 @@ module kcf_dpd_top #(
   kcf_dpd_cap_rd_req_t cap_rd_req;
   kcf_dpd_cap_rd_rsp_t cap_rd_rsp;
 
-  assign s_orx_tready = rst_n_sync;
-  assign orx_valid    = s_orx_tvalid && rst_n_sync;
+  assign s_orx_tready = released;
+  assign orx_valid    = s_orx_tvalid && released;
 
   kcf_dpd_obs #(
       .CFG     (CFG),

@@ -59,11 +59,13 @@ module kcf_top #(
   // ---------------------------------------------------------------------------
 
   logic rst_n_sync;
+  logic released;
 
   kcf_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_n_sync(rst_n_sync)
+      .rst_n_sync(rst_n_sync),
+      .released  (released)
   );
 
   // ---------------------------------------------------------------------------
@@ -93,7 +95,7 @@ module kcf_top #(
       .out_data (in_beat)
   );
 
-  assign s_axis_tready = in_ready && rst_n_sync;
+  assign s_axis_tready = in_ready && released;
 
   // Both terms are flop outputs of the slices.
   assign en = in_valid && out_room;
@@ -205,7 +207,7 @@ module kcf_top #(
       .evt_empty_band    (evt_empty_band)
   );
 
-  assign s_pwr_tready = pwr_ready && rst_n_sync;
+  assign s_pwr_tready = pwr_ready && released;
 
   // ---------------------------------------------------------------------------
   // Iterations
@@ -306,7 +308,7 @@ module kcf_top #(
       .out_win           (over_evt[ITERS-1].win)
   );
 
-  assign pready = apb_ready && rst_n_sync;
+  assign pready = apb_ready && released;
 
   // ---------------------------------------------------------------------------
   // Output slice
@@ -349,7 +351,7 @@ module kcf_top #(
       .out_data (m_axis_beat)
   );
 
-  assign m_axis_tvalid = out_valid && rst_n_sync;
+  assign m_axis_tvalid = out_valid && released;
   assign m_axis_tdata  = m_axis_beat.iq;
   assign m_axis_tuser  = m_axis_beat.marker;
 

@@ -33,8 +33,9 @@ set_load 2.0 [all_outputs]
 # Exceptions
 # -----------------------------------------------------------------------------
 
-# The reset tree is not buffered before placement, so only data pins are timed.
+# The reset tree is not buffered before placement, so the reset pins are not
+# timed. The ports are gated by a separate copy of the synchronized reset,
+# which is timed as data.
 set reset_pins [get_pins -hierarchical {*/RESETN */SETN}]
 set_false_path -from [get_ports rst_n]
 set_false_path -to $reset_pins
-set_false_path -through [get_nets -of_objects $reset_pins]

@@ -274,7 +274,7 @@ as the table gives.
 ===  =========================  =======  ============================================  =========================  ======================
 Row  Place                      Class    Fault                                         Test                       Outcome
 ===  =========================  =======  ============================================  =========================  ======================
-39   kcf_dpd_top.sv:89          control  ``&&`` to ``||`` in ``s_axis_tready``         dpd_random_ops             Killed
+39   kcf_dpd_top.sv:91          control  ``&&`` to ``||`` in ``s_axis_tready``         dpd_random_ops             Killed
 40   kcf_dpd_align.sv:186       control  phase mask ``L - 1`` to ``L + 1``             unit_dpd_align             Equivalent (m40)
 41   kcf_dpd_corr.sv:66         control  reset value of ``resp_last_q`` to 1           unit_dpd_align             Equivalent (m41)
 42   kcf_dpd_align.sv:113       control  ``!rst_n`` to ``rst_n``                       unit_dpd_align             Killed

@@ -134,19 +134,25 @@ while the alignment is busy and by ``kcf_dpd_regs`` otherwise. A two-bit
 line records which side issued each read, and the response valid flag goes
 only to that side two cycles later.
 
-The observation stream has no backpressure. ``s_orx_tready`` is the released
-synchronized reset, and a beat is passed to the capture unit on every cycle
-in which ``s_orx_tvalid`` is high out of reset.
+The observation stream has no backpressure. ``s_orx_tready`` is the copy of
+the synchronized reset (section Reset), and a beat is passed to the capture
+unit on every cycle in which ``s_orx_tvalid`` is high out of reset.
 
 *****
 Reset
 *****
 
 ``rst_n`` passes through ``kcf_rst_sync``, and every unit is reset by the
-synchronized reset. The top gates ``s_axis_tready``, ``m_axis_tvalid``,
-``pready`` and ``irq`` with it, so they are low while reset is asserted and
-for two clock edges after its release, regardless of the state of the slices
-and registers in that time.
+synchronized reset (``rst_n_sync``), which drives reset pins only. The second
+output of ``kcf_rst_sync`` (``released``) comes from a flop of its own that is
+reset and loaded like the second synchronizer stage, and it equals
+``rst_n_sync`` in every cycle. The top gates ``s_axis_tready``,
+``m_axis_tvalid``, ``pready``, ``irq`` and the observation valid with it, and
+drives ``s_orx_tready`` from it. These ports are low while reset is asserted
+and for two clock edges after its release, regardless of the state of the
+slices and registers in that time. Because no data path passes through the
+reset net, the synthesis constraints can leave the reset pins untimed and
+still time the gated ports and the observation valid into ``kcf_dpd_obs``.
 
 *********
 Synthesis
@@ -156,7 +162,9 @@ The whole block was synthesized for ASAP7 at the slow corner with
 ``make synth-dpd`` (``SYN_BUILD=small`` for the small build). The results are
 given in the table below. The capture RAMs map to macros. The worst path of
 the large build lies in the alignment unit and that of the small build in
-the branch multipliers of ``kcf_dpd_act``.
+the branch multipliers of ``kcf_dpd_act``. These runs predate the copy of the
+synchronized reset and were timed with an exception on every path through the
+reset net. The block has not been synthesized whole since.
 
 =======  ========  ==========  ==========  ======================
 Build    Cells     Area (um2)  Macros      Worst setup slack (ps)
