@@ -15,9 +15,12 @@ Flow
 ****
 
 The block is synthesized with Yosys and timed with OpenSTA in the ASAP7 PDK,
-at the slow corner and before placement. ``make synth`` runs both steps on the
-large build with ``kcf_top`` as the top module. The target fails if either tool
-fails or if the report lacks one of its sections. It is not part of CI.
+at the slow corner and before placement. ``make synth`` runs both steps on
+both blocks of the build ``SYN_BUILD``, the CFR with ``kcf_top`` as the top
+module (``make synth-cfr``) and the DPD actuator with ``kcf_dpd_top``
+(``make synth-dpd``). The target fails if either tool fails, if the report
+lacks one of its sections, or if the worst setup slack is negative. It is not
+part of CI.
 
 Yosys reads the file list of the build through its slang frontend with
 ``SYNTHESIS`` defined, so the assertions are left out. The two RAM wrappers are
@@ -52,8 +55,11 @@ The make targets of the flow are listed in the table below.
 =========================  ====================================================
 Target                     Run
 =========================  ====================================================
-``synth``                  The build ``SYN_BUILD`` with the top ``SYN_TOP``,
-                           written to ``SYN_OUT``
+``synth``                  ``synth-cfr`` and ``synth-dpd``
+``synth-cfr``              The CFR of the build ``SYN_BUILD`` with the top
+                           ``SYN_TOP``, written to ``SYN_OUT``
+``synth-dpd``              The DPD actuator of the build ``SYN_BUILD``,
+                           written to ``SYN_DPD_OUT``
 ``synth-units``            ``kcf_detect``, ``kcf_alloc``, ``kcf_excess``,
                            ``kcf_cpg``, ``kcf_cancel``, ``kcf_ctrl`` and
                            ``kcf_regs`` each as the top
@@ -67,8 +73,11 @@ The runs take the variables in the table below.
 Variable          Default                        Meaning
 ================  =============================  ===============================
 ``SYN_BUILD``     ``large``                      Build to synthesize
-``SYN_TOP``       ``kcf_top``                    Top module of ``synth``
-``SYN_OUT``       ``build/syn``                  Output directory of ``synth``
+``SYN_TOP``       ``kcf_top``                    Top module of ``synth-cfr``
+``SYN_OUT``       ``build/syn``                  Output directory of
+                                                 ``synth-cfr``
+``SYN_DPD_OUT``   ``build/syn-dpd``              Output directory of
+                                                 ``synth-dpd``
 ``SYN_UNIT_OUT``  ``build/syn/units/<build>``    Parent directory of unit runs
 ``SYN_CARRY``     ``kogge-stone``                ``kogge-stone`` or ``ripple``
 ================  =============================  ===============================
@@ -348,10 +357,12 @@ Layout
 
 Each unit is placed and routed on its own with the stock OpenROAD flow in the
 ASAP7 PDK, because the block is far larger than the flow can route in one run.
-``make pnr`` takes every run through the flow in turn and then prints the table
-of results with ``scripts/pnr_report.py``. ``make pnr-unit-<run>`` takes one
-run through the flow, and
-``make pnr-report`` prints the table of the runs that are present. The flow is
+``make pnr`` takes every run through the flow, ``PNR_JOBS`` runs at a time
+(default 2), and goes on after a run fails. It then prints the table of
+results with ``scripts/pnr_report.py`` and fails if any run failed in the
+flow, is missing or fails a check of section Sign-off. ``make pnr-unit-<run>``
+takes one run through the flow, starting from an empty folder, and
+``make pnr-report`` prints the table of every run of ``make pnr``. The flow is
 found through ``FLOW_HOME`` and is not part of CI.
 
 Runs
@@ -374,7 +385,10 @@ Setting                     Default         Meaning
 ``PNR_SCOPE``               ``whole``       Part of the unit in the run
 ``PNR_SHELL_CELLS``         None            Instances cut out of the top
 ``PNR_SHELL_CUTS``          None            Registers at which the top is cut
-``PNR_SHELL_DROP``          None            Outputs dropped with their logic
+``PNR_SHELL_DROP``          None            Ports dropped with the logic that
+                                            drives only them
+``PNR_UTILIZATION``         40              Core utilization where the pins
+                                            allow it
 ==========================  ==============  ===================================
 
 The scope of a run is one of those in the table below. The table of results
@@ -448,6 +462,41 @@ kcf_fair_tap              kcf_top        submodule  kcf_fair_tap        Large  I
                                                                                injected energy of each
                                                                                output beat
 kcf_window                kcf_ctrl       submodule  kcf_window          Large  Window sequencer
+kcf_alloc_next            kcf_alloc      whole      kcf_alloc           Large  Peak allocator of a later
+                                                                               iteration (``ITERATION``
+                                                                               = 1)
+kcf_cancel_mid            kcf_cancel     whole      kcf_cancel          Large  Cancellation stage before
+                                                                               the last (``IS_LAST`` = 0)
+kcf_cpg_shell             kcf_cpg        shell      kcf_cpg             Large  Registered copies of the
+                                                                               pulse write, one per
+                                                                               generator
+kcf_excess_mul_root       kcf_excess     submodule  kcf_excess_mul      Large  Multipliers ``u_x_mul``
+                                                                               and ``u_x2_mul`` (``A_W``
+                                                                               = 25, ``B_W`` = 25)
+kcf_excess_mul_thr        kcf_excess     submodule  kcf_excess_mul      Large  Multiplier ``u_thr_mul``
+                                                                               (``A_W`` = 16,
+                                                                               ``B_W`` = 25)
+kcf_ctrl_shell            kcf_ctrl       shell      kcf_ctrl            Large  Bank hold register and
+                                                                               free bank test
+kcf_top_shell             kcf_top        shell      kcf_top             Large  Reset synchronizer, stream
+                                                                               slices, enable and fill
+                                                                               counter
+kcf_fair_band_fold0       kcf_fair_band  submodule  kcf_band_fold       Large  Tapered fold of lane 0
+                                                                               (``LANE`` = 0)
+kcf_fair_band_fold1       kcf_fair_band  submodule  kcf_band_fold       Large  Tapered fold of lane 1
+                                                                               (``LANE`` = 1)
+kcf_fair_band_fft_first   kcf_fair_band  submodule  kcf_band_fft_stage  Large  First stage of one FFT
+                                                                               lane (``LENGTH`` = 256,
+                                                                               ``START`` = 255)
+kcf_fair_band_fft         kcf_fair_band  submodule  kcf_band_fft        Large  FFT lane behind its first
+                                                                               stage (``TAG_W`` = 4)
+kcf_fair_band_join        kcf_fair_band  submodule  kcf_band_join       Large  Join of the lane spectra
+                                                                               (``META_W`` = 5)
+kcf_fair_band_sum         kcf_fair_band  submodule  kcf_band_sum        Large  Bin powers and band sums
+kcf_fair_band_shell       kcf_fair_band  shell      kcf_fair_band       Large  Beat position, window and
+                                                                               block records, band
+                                                                               limits, done pulses and
+                                                                               published sums
 kcf_dpd_env               kcf_dpd_env    whole      kcf_dpd_env         Large  Amplitude, table positions
                                                                                and envelope delay line
 kcf_dpd_lut_branch        kcf_dpd_lut    submodule  kcf_dpd_lut_branch  Large  Table banks, written bits,
@@ -479,22 +528,37 @@ kcf_dpd_align_shell       kcf_dpd_align  shell      kcf_dpd_align       Large  L
 kcf_dpd_regs              kcf_dpd_regs   whole      kcf_dpd_regs        Large  Registers, table and
                                                                                capture windows,
                                                                                statistics and interrupts
+kcf_dpd_top_shell         kcf_dpd_top    shell      kcf_dpd_top         Large  Reset synchronizer, stream
+                                                                               slices, stage 0, marker
+                                                                               line, fill counter and
+                                                                               capture read port
 ========================  =============  =========  ==================  =====  ==========================
 
 The units ``kcf_alloc``, ``kcf_cancel``, ``kcf_regs`` and ``kcf_synth`` are
 laid out whole, and so is ``kcf_fair_tap``, the injected-energy tap that
-``kcf_top`` holds beside the output slice. ``kcf_cpg`` is laid out as one generator
-and one lane sum, and the rest of it is these two repeated. ``kcf_ctrl`` holds
-``kcf_synth``, ``kcf_fair`` and the window sequencer ``kcf_window``, which
-has a run of its own. The two stream slices and the wiring of ``kcf_top`` and
-``kcf_iteration`` are in no run.
+``kcf_top`` holds beside the output slice. ``kcf_alloc`` and ``kcf_cancel``
+have a second run each, because the first allocator starts no spare peak and
+only the last cancellation stage holds the residual counter.
+``kcf_alloc_next`` is the allocator of the second iteration. That of the third
+differs from it only in the level that it reads from the window context, and
+its netlist is otherwise the same. ``kcf_cpg`` is laid out as one generator,
+one lane sum and a shell of the registered copies of the pulse write. The other
+generators differ from the laid-out one only in the index that a start is
+compared with. ``kcf_ctrl`` holds ``kcf_synth``, ``kcf_fair`` and the window
+sequencer ``kcf_window``, which have runs of their own, and its shell run
+holds the bank hold register. The shell run of ``kcf_top`` holds the reset
+synchronizer, the two stream slices, the pipeline enable and the fill counter.
+``kcf_iteration`` has no logic of its own besides its five units, so it has no
+run. The wiring of ``kcf_top`` and ``kcf_iteration`` between the units is in
+no run.
 
 Split units
 ===========
 
 ``kcf_excess`` has no build dependence, and its small build gives 76,641 cells
 in the flow. It is laid out as its reciprocal square root, its reciprocal, its
-widest multiplier and two shell runs. A shell of the whole remaining logic
+four multipliers in three runs and two shell runs. ``u_x_mul`` and
+``u_x2_mul`` have equal widths and share one run. A shell of the whole remaining logic
 gives 40,175 cells, so it is cut at the registers of the zero test
 (``u_zero_q``) and of the leading zero count (``a_zeros_q``). The front run
 holds the logic up to the submodule inputs and these registers, and the back
@@ -513,44 +577,89 @@ the guard test.
 loop, its weight normalization and a shell of the rest, which holds the
 injected energy, the bank records, the power reports and the update decision.
 
-The cell counts of the flow's synthesis for these runs are given in the table
-below. They were measured on the current RTL.
+``kcf_fair_band`` is laid out as the fold of each lane, one FFT lane, the join
+of the two lane spectra, the bin powers and sums, and a shell run. Its runs add
+up to 138,465 cells in the flow when the second FFT lane is counted. The two
+folds differ in the taper entries that they read (``LANE``), so each lane has
+a run. The two FFT lanes have the same parameters, and the second is a copy of
+the first. One FFT lane gives 41,670 cells, so its first stage
+(``g_stage[0].u_stage``, length 256) has a run of its own and is cut out of
+the FFT run. That stage holds the register file line, the butterfly, the
+rotator and the twiddle tables. The FFT run holds the three later stages, the
+input register, the tags and the output position. The shell holds the beat
+position, the window and block records, the band limits of each block in
+flight, the done pulses and the published sums. The taper and twiddle tables
+of the fold, first-stage and join runs are constant memories of up to
+512 x 17 bits, so these runs raise the flow's memory check above them.
 
-===================  ======
-Run                  Cells
-===================  ======
-kcf_excess_mul       4,420
-kcf_excess_recip     9,312
-kcf_excess_rsqrt     12,525
-kcf_excess_front     20,204
-kcf_excess_back      20,532
-kcf_detect_halfband  38,104
-kcf_detect_guard     25,945
-kcf_detect_front     36,804
-kcf_detect_back      12,717
-kcf_fair_loop        34,564
-kcf_fair_math        6,536
-kcf_fair_shell       25,914
-===================  ======
+The cell counts of the flow's synthesis for these runs are given in the table
+below. They were measured with the synthesis step of the flow on the RTL of
+their units as it is now.
+
+=======================  ======
+Run                      Cells
+=======================  ======
+kcf_excess_mul           4,420
+kcf_excess_recip         9,312
+kcf_excess_rsqrt         12,525
+kcf_excess_front         20,204
+kcf_excess_back          20,532
+kcf_detect_halfband      38,104
+kcf_detect_guard         25,945
+kcf_detect_front         36,804
+kcf_detect_back          12,717
+kcf_fair_loop            34,564
+kcf_fair_math            6,536
+kcf_fair_shell           25,914
+kcf_fair_band_fold0      9,823
+kcf_fair_band_fold1      9,867
+kcf_fair_band_fft_first  12,233
+kcf_fair_band_fft        30,034
+kcf_fair_band_join       9,173
+kcf_fair_band_sum        17,916
+kcf_fair_band_shell      7,152
+kcf_excess_mul_root      4,266
+kcf_excess_mul_thr       2,655
+kcf_alloc_next           5,011
+kcf_cancel_mid           4,210
+kcf_cpg_shell            361
+kcf_ctrl_shell           8
+kcf_top_shell            1,431
+=======================  ======
 
 A shell run is synthesized with ``syn/pnr/shell.tcl`` as the flow's
 canonicalization hook (``SYNTH_CANONICALIZE_TCL``). The script removes each
 instance named in ``PNR_SHELL_CELLS`` and turns its pins into ports of the top,
 with the direction reversed. The clock pin is not turned into a port. The
 registers named in ``PNR_SHELL_CUTS`` drive a new output and are read from a
-new input, and the outputs named in ``PNR_SHELL_DROP`` are removed together
-with the logic that drives only them.
+new input, and the ports named in ``PNR_SHELL_DROP`` are removed together
+with the logic that drives only them. A shell run can also name the ports that
+stay. Its ``PNR_SHELL_DROP`` then ends in ``%% %n o:* i:* %u %i``, which selects
+every other port of the top. The shell runs of ``kcf_top``, ``kcf_ctrl``,
+``kcf_cpg`` and ``kcf_dpd_top`` are written this way, because most ports of
+these modules only pass nets between submodules (7,945 port bits of
+``kcf_top`` and 7,866 of ``kcf_ctrl`` before the drop). A net that several
+submodules read leaves such a run once.
+
+Last, the script removes every output bit that is the same net as an input
+bit, and every input bit that then reaches no cell (``syn/pnr/shell_ports.py``
+lists them). Such a bit passes a net between two submodules with no logic, so
+no run needs it. Kept as a port, it would be timed against the run's own clock
+tree at both ends, with the hold split of section Constraints at each, and the
+pins would make the die larger. The cell counts of the table above were taken
+before this step, which removes only the buffers of such bits.
 
 Not covered
 -----------
 
 The following is not laid out in any run:
 
-* The three other multipliers of ``kcf_excess`` (``u_x_mul`` and ``u_x2_mul``
-  with 25 by 25 bits, ``u_thr_mul`` with 16 by 25 bits). They have the
-  structure of the laid-out multiplier with narrower operands.
 * The second interpolator lane of ``kcf_detect`` in the large build, and the
-  part of the input history that only the large build has.
+  part of the input history that only the large build has. Both lanes leave
+  through one output port and share their tap registers, so neither a drop nor
+  a cut separates them, and the run is of the small build.
+* The wiring of ``kcf_top``, ``kcf_iteration`` and ``kcf_dpd_top`` between
+  their units, and the clock tree of a whole block.
 * Every path that crosses a cut as one path. Each side of a cut sees a port
   with the delays of the block ports, so such a path is timed only as two
   estimates.
@@ -633,12 +742,26 @@ Adder map                  None, carry chains use the generic mapping
 Macros                     ``fakeram7_256x32``, ``fakeregfile_128x64``
 Macro halo                 2 um on each side
 Analysis corners           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
-Core utilization           40%
+Core utilization           40%, or less where the pins need a longer edge
 Placement density          0.55
 Setup repair margin        20 ps
 Hold repair margin         15 ps
-Cores per run              2
+Runs at once               ``PNR_JOBS``, default 2, with runs of more than
+                           30,000 cells (``PNR_LARGE_CELLS``) one at a time
+Cores per run              ``PNR_CORES``, default the cores of the machine
+                           divided by ``PNR_JOBS``
 =========================  ====================================================
+
+The die of a run is sized by its cells at 40% utilization, unless its edge
+would then be too short for its pins. The pin placer spaces pins two tracks of
+M4 or M5 apart (0.096 um) and keeps some positions free at each corner, so
+``syn/pnr/utilization.py`` lowers the utilization of such a run until the die
+side is 1.25 times the pins' share of the edge plus 2 um. The core is also
+never narrower than 10.8 um, two pitches of the M5 and M6 power straps. The
+flow's synthesis gives the cell area and the port bits. A run of 40,000 cells
+takes about 12 GB in detailed routing, so a run over 30,000 cells holds a lock
+(``build/pnr/large.lock``) from floorplan to the end of routing, and two such
+runs never overlap.
 
 The repair margins make the flow repair past zero slack, because the final
 parasitics are extracted only after the last repair step. They do not change
@@ -697,17 +820,22 @@ Sign-off
 A run passes when every net is routed, the detailed router reports no DRC
 violation, and the setup and hold slack of every path is positive or zero at
 both corners. After the flow finishes, ``syn/pnr/corners.tcl`` loads the
-routed design with its extracted parasitics, sets the boundary delays on the
-routed tree and writes ``reports/asap7/<run>/base/6_corners.rpt``, with the
+routed design with its extracted parasitics and the project's constraints
+``syn/pnr/kcf.sdc``, not the copy that the flow writes, sets the boundary
+delays on the routed tree and writes ``reports/asap7/<run>/base/6_corners.rpt``, with the
 two boundary flops, the worst setup and hold slack of each corner, the count
 of unrouted nets and the worst paths. ``syn/pnr/latency.tcl`` then writes the
 clock insertion delay of each corner to ``6_latency.rpt``. The report reader
 fails if a run, a report, a section or a value is missing, if a run was not
-timed with the boundary delays, or if a run fails any of these checks.
+timed with the boundary delays, if a run fails any of these checks, or if a
+run file in ``syn/pnr`` is not among the runs of ``make pnr``. The slack is
+written to 1 fs, so a slack of less than 0.05 ps below zero also fails.
+``OpenSTA`` includes the recovery and removal checks of the reset in these
+paths.
 
 The files of a run are written to ``build/pnr/<run>``. ``run.txt`` holds the
 commit, top and build of the run, with a plus sign after the commit if the
-sources differed from it.
+RTL, the RAM wrappers or the layout settings in ``syn/pnr`` differed from it.
 
 Results
 =======
