@@ -244,31 +244,28 @@ a rotator sum of the band FFT and the product of a correction coefficient and
 a pulse tap in the pulse generator. Almost all of the synthesis time is spent
 in ABC.
 
-The results of ``make synth`` for the large build are given in the table
-below. They were measured on the RTL of commit 91c512c, before the band
-estimate path was added and the split sum of the weight loop was removed, so
-they do not include ``kcf_fair_band`` (109,521 cells and 16,978 um2 in its
-unit run of the large build, section Units). The large build has not been
-synthesized whole with that path.
+The results of ``make synth-cfr`` for the large build are given in the table
+below. They were measured on the RTL of commit 18682bf, which holds the band
+estimate path and the copy of the synchronized reset that gates the ports. The
+run shared the machine with a layout run and with ``make synth-dpd``.
 
 ====================================  ==========================================
 Quantity                              Value
 ====================================  ==========================================
-Synthesis wall time                   1 h 56 min
-Synthesis peak memory                 4.80 GB
-Cells                                 1,049,514
-Area                                  179,219 um2
-Macro area                            38,526 um2 (104 + 10 macros)
-Flop area                             36,696 um2
-Worst setup slack                     366.1 ps
+Synthesis wall time                   1 h 35 min
+Synthesis peak memory                 5.34 GB
+Cells                                 1,150,103
+Area                                  195,259 um2
+Macro area                            40,728 um2 (104 + 18 macros)
+Flop area                             40,493 um2
+Worst setup slack                     365.5 ps
 Total negative slack                  0 ps
 Failing endpoints                     0
-Worst hold slack, ideal clock         66.0 ps
+Worst hold slack, ideal clock         47.9 ps
 ====================================  ==========================================
 
-Nine of the ten worst paths run from a correction coefficient to a product
-register of a pulse generator (``c_i`` or ``c_q`` to ``prod_*``), and the
-tenth is a partial product of a multiplier in ``kcf_excess``. Before
+The ten worst paths run from a correction coefficient to a product register
+of a pulse generator (``c_i`` or ``c_q`` to ``prod_*``). Before
 each generator had its own pulse write register, the same run gave a worst
 slack of -1170.7 ps on 3,072 write data pins of the pulse memories, because
 synthesis had merged the per-iteration write registers into one flop that
@@ -338,11 +335,10 @@ What Was Not Run
 The synthesis runs above have no placement, clock tree or parasitics, so every
 wire has zero load and the clock is ideal. Their hold was checked with the
 ideal clock only, and the fast corner was not analyzed. The reset exceptions
-hold only for this analysis before placement. The block results above were
-measured with a further exception on every path through the reset net, and
-neither block has been synthesized whole since it was removed. The present
-constraints were read in a run of ``kcf_dpd_regs``, which holds no reset
-synchronizer. The gate-level runs of the small netlist are described in
+hold only for this analysis before placement. The large build of both blocks
+was synthesized whole with the present constraints. The small-build result
+above was measured with a further exception on every path through the reset
+net, which has since been removed. The gate-level runs of the small netlist are described in
 Verification Plan, section Gate-level simulation. The small build was not
 synthesized whole on the current RTL, and its units were not synthesized one
 by one. ``kcf_detect`` and ``kcf_alloc`` were not synthesized again after they

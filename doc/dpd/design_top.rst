@@ -162,14 +162,17 @@ The whole block was synthesized for ASAP7 at the slow corner with
 ``make synth-dpd`` (``SYN_BUILD=small`` for the small build). The results are
 given in the table below. The capture RAMs map to macros. The worst path of
 the large build lies in the alignment unit and that of the small build in
-the branch multipliers of ``kcf_dpd_act``. These runs predate the copy of the
-synchronized reset and were timed with an exception on every path through the
-reset net. The block has not been synthesized whole since.
+the branch multipliers of ``kcf_dpd_act``. The large build was synthesized on
+the RTL of commit 18682bf, with the copy of the synchronized reset and the
+present constraints, in 25 min and 2.79 GB. The small build was synthesized on
+earlier RTL, before the disarm command, the write fields without reset and
+the copy of the synchronized reset, and was timed with an exception on every
+path through the reset net.
 
 =======  ========  ==========  ==========  ======================
 Build    Cells     Area (um2)  Macros      Worst setup slack (ps)
                                (um2)
 =======  ========  ==========  ==========  ======================
-Large    668142    112094.2    16580.1     526.8
+Large    664450    111711.2    16580.1     448.1
 Small    350238    67418.8     16304.9     568.1
 =======  ========  ==========  ==========  ======================

@@ -643,7 +643,12 @@ SYN_BUILD=small`` and ``make synth-dpd`` from the RTL of commit a8d50dd. The
 small one has 350,238 cells, 17,165 flops with a reset, 41 ``fakeram7_256x32``
 and 8 ``fakeregfile_128x64``. The RTL runs
 read a later working tree, with the write-back change of commit 92ebb1e. The machine was shared with layout runs, so the wall
-times are longer than on an idle one.
+times are longer than on an idle one. ``gate-dpd-x-large`` was run again on the
+netlist of ``make synth`` from the RTL of commit 18682bf, with the disarm
+command, the write fields without reset and the copy of the synchronized
+reset. That netlist has 664,450 cells and 30,955 flops with a reset, and the
+run passed in 3 min 54 s with 7.9 GB at the peak. The other rows were not run
+again on the present RTL.
 
 ======================  ======  ======  ==================  ==================
 Target                  Result  Cycles  Compile             Run

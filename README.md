@@ -128,9 +128,10 @@ gate-level targets need Icarus Verilog 13.
 
 | Target | What it runs |
 |---|---|
-| `make synth`, `make synth SYN_BUILD=small` | Yosys and OpenSTA on the whole block, slow corner, before placement |
+| `make synth`, `make synth SYN_BUILD=small` | Yosys and OpenSTA on the whole CFR and the whole DPD actuator, slow corner, before placement; fails on a negative setup slack |
+| `make synth-cfr` | The same on the CFR alone |
 | `make synth-unit-<unit>` | The same on one unit |
-| `make pnr`, `make pnr-unit-<run>`, `make pnr-report` | The OpenROAD flow run by run, and the table of its results |
+| `make pnr`, `make pnr-unit-<run>`, `make pnr-report` | The OpenROAD flow on every layout run of both blocks, two at a time, and the table of its results; fails if any run fails or is missing |
 | `make gate-x`, `make gate-x-large` | The netlist from unknown state in Icarus, small or large build |
 | `make gate-sim` | A shortened smoke test on the small netlist in Icarus, against the reference model |
 | `make papr_seeds` | PAPR of the model alone on 16 held-out seeds, both builds |
@@ -189,7 +190,7 @@ delay.
 
 | Run | Cells | Area | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Large build, whole block | 1,049,514 | 179,219 um2 | +366.1 ps | `make synth` |
+| Large build, whole block | 1,150,103 | 195,259 um2 | +365.5 ps | `make synth` (synth-cfr) |
 | Small build, whole block | 493,749 | 87,702 um2 | +344.9 ps | `make synth SYN_BUILD=small` |
 | kcf_detect, large | 123,534 | 17,238 um2 | +334.2 ps | `make synth-unit-kcf_detect` |
 | kcf_alloc, large | 4,704 | 707 um2 | +738.9 ps | `make synth-unit-kcf_alloc` |
@@ -204,10 +205,11 @@ delay.
 The small build was synthesized whole from the RTL of commit 7e4d792, before
 the weight update gave its remainders back and before the prototype port took
 its write fields from flops without reset, which changed kcf_fair_loop_dp,
-kcf_synth and kcf_regs. The large build was synthesized whole from the RTL of
-commit 91c512c, before the band estimate path (kcf_fair_band, about 110,000
-cells in its unit run) was added and the split of the injected energy by
-w^2 E was removed, so its figures do not include that path. The units kcf_ctrl
+kcf_synth and kcf_regs, and with an exception on every path through the reset
+net, which the synthesis constraints no longer hold. The large build was
+synthesized whole from the RTL of this commit with the present constraints,
+in 1 h 35 min and 5.3 GB, and its ten worst paths end at the product
+registers of the pulse generators. The units kcf_ctrl
 (which holds kcf_synth and the weight loop) and kcf_regs were synthesized from
 the RTL of this commit, and the other unit rows come from earlier commits
 whose RTL of that unit is the same. The worst path of kcf_ctrl starts at the
@@ -369,7 +371,9 @@ seeds are fixed, and the held-out seeds of `make dpd_loop_seeds` (7101, 7202,
 | Alignment run time for 512 lags | 136,286 cycles (0.277 ms) | 140,776 cycles (0.286 ms) | `make dpd_test`, align_run_time |
 
 Synthesis in ASAP7 (RVT, slow corner, before placement, 2.034 ns) gives the
-figures of the table below. The whole-block runs read RTL commit a8d50dd,
+figures of the table below. The large whole-block run reads the RTL of this
+commit, with the present constraints, and its worst path lies in the
+alignment post-processing. The small whole-block run reads RTL commit a8d50dd,
 before the tables and products were split into per-branch modules, before the
 write-back took the capture's own settings, and before the disarm command and
 the write fields without reset of the capture memories and tables. The large
@@ -381,7 +385,7 @@ and kcf_dpd_align are those of this commit.
 
 | Run | Cells | Area | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Large build, whole DPD | 668,142 | 112,094 um2 | +526.8 ps | `make synth-dpd` |
+| Large build, whole DPD | 664,450 | 111,712 um2 | +448.1 ps | `make synth` (synth-dpd) |
 | Small build, whole DPD | 350,238 | 67,419 um2 | +568.1 ps | `make synth-dpd SYN_BUILD=small` |
 | kcf_dpd_env, large / small | 14,570 / 7,446 | 1,922 / 932 um2 | +481.2 / +472.9 ps | `make synth-unit-kcf_dpd_env` |
 | kcf_dpd_lut, large / small | 352,555 / 185,413 | 58,415 / 32,462 um2 | +725.4 / +761.2 ps | `make synth-unit-kcf_dpd_lut` |
@@ -401,7 +405,7 @@ Verification of the DPD block, each from the make target named:
 | Formal proof of the bank rule on the table unit and its branches (no output mixes two banks, no shadow write reaches a bank in use), 1 and 2 lanes | 2 proofs complete by k-induction (unbounded), 1 cover run | `make dpd_formal` |
 | Line and branch coverage of the DPD RTL, merged over both builds | 99.2% of lines, 98.3% of branches, 8 waivers each with a reason | `make dpd-coverage` |
 | DPD netlist of the small build from unknown state in Icarus | all 17,165 flops with a reset known in reset, every control output known for 200 cycles after it, on the netlist of commit a8d50dd | `make gate-dpd-x-small` |
-| DPD netlist of the large build from unknown state in Icarus | all 31,102 flops with a reset known in reset, every control output known for 200 cycles after it, on the netlist of commit a8d50dd | `make gate-dpd-x-large` |
+| DPD netlist of the large build from unknown state in Icarus | all 30,955 flops with a reset known in reset, every control output known for 200 cycles after it, on the netlist of the RTL of this commit (3 min 54 s, 7.9 GB) | `make gate-dpd-x-large` |
 | Shortened DPD smoke test on the netlist of the small build | gate_smoke passes: a table swap, one capture and one alignment with write-back, 16,029 output beats bit-exact with the model over 20,761 cycles (1 h 45 min), netlist of commit a8d50dd | `make gate-dpd-sim-small` |
 | Planted faults in the DPD units (rows 39 to 54 of the mutant table) | 11 of 11 active rows killed, 4 proved equivalent by eqy, 1 waived (the table's second) | `make mutants`, `make mutants-eqy` |
 
@@ -421,10 +425,9 @@ other failure, such as a mismatch against the model, an assertion or a stop.
 | Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output, which also counts overlapping pulses and output saturation, and shares it among the carriers by the power spectrum of that difference in each carrier's band, because the share w_k^2 E_k does not follow where the clipping noise lands on carriers of unequal power (Kohima-CFR Verification Plan, section EVM estimate study). Each prototype slot therefore carries the occupied width of its carrier (SLOT_WIDTH). The choice is described in the Design Review, sections Injected-energy estimate and Band estimate of the EVM. |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
 | Sum of the log weights with a carrier at a bound | An update without a clamp keeps the sum of the log weights of the carriers in use exactly. When the first clamp holds a carrier at FAIR_FLOOR or FAIR_CEILING, the second clamp takes back that carrier's share of the recentring shift, so the sum moves and the move stays after the carrier leaves the bound (Carrier weights, Controller). With the reset bounds this needs one carrier more than 4 (log2) from the mean of the carriers in use, a weight ratio above 64 with three carriers. A silent carrier then keeps a larger share of the pulse than before, 34.6% instead of 25% in a model case of three carriers in use that needed a ratio of 128 and then equal weights. |
-| Whole-block synthesis of the large build | `make synth` of the large build was last run on commit 91c512c, before the band estimate path, and takes about two hours and 5 GB, which did not fit beside the layout runs. The small build was synthesized whole with the path and meets the clock with 344.9 ps, and kcf_fair_band of the large build meets it alone with 497.8 ps (`make synth-unit-kcf_fair_band`). |
 | Layout runs not finished | Six runs passed only under the earlier hold constraints (minimum input delay 50 ps, minimum output delay -20 ps, from the ideal edge) and were not rerun with the boundary constraints: kcf_cancel (BC hold 14.7 ps then), kcf_cpg_gen (37.0), kcf_fair_tap (18.0, before it gained the difference output), kcf_excess_rsqrt (31.6), kcf_excess_front (33.1) and kcf_detect_back (36.7). kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 40,000 cells takes up to 11 GB in detailed routing. |
 | Layout coverage | The three narrower multipliers of kcf_excess, kcf_fair_band, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. Hold across a unit boundary holds in the block only if the block's clock tree reaches both units with no more skew than each run's own tree, and that tree is not built. |
-| Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and on the DPD netlists the reset checks of both builds and one shortened smoke test (gate_smoke) on the small build. The CFR netlists predate the present kcf_fair_loop_dp, kcf_synth and kcf_regs, and the DPD netlists predate the disarm command and the write fields without reset of the capture memories and tables, whose flops without reset only a run from X on the netlist can show to leave every control output known. The large CFR netlist was last checked before the band estimate path, and gate_smoke has not run on the large DPD netlist, because it needs two to three hours at about 1.5 to 2 cycles per second. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
+| Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and on the DPD netlists the reset checks of both builds and one shortened smoke test (gate_smoke) on the small build. The reset check of the large DPD netlist ran on the present RTL. The CFR netlists that were checked predate the present kcf_fair_loop_dp, kcf_synth, kcf_regs and reset synchronizer, and the small DPD netlist predates the disarm command and the write fields without reset of the capture memories and tables, whose flops without reset only a run from X on the netlist can show to leave every control output known. The large CFR netlist of the present RTL was written by `make synth` but not simulated. The large CFR netlist was last checked before the band estimate path, and gate_smoke has not run on the large DPD netlist, because it needs two to three hours at about 1.5 to 2 cycles per second. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
 | DPD planted faults run before their table was committed | The first run of DPD rows 39 to 54 started about 14 minutes before the drawn rows were committed. The committed rows are those of the draw without change. |
 | DPD layout | kcf_dpd_lut and kcf_dpd_act are split into one module per branch (kcf_dpd_lut_branch, kcf_dpd_act_branch), and every DPD unit has layout runs of 2,518 to 32,253 cells from the flow's synthesis (make pnr, runs kcf_dpd_*), but no DPD run has been laid out yet, because the layout slots went to the CFR runs. Whether placement accepts the escaped port names of the DPD shell runs is untested. |
 | DPD alignment phase for carriers far from the centre | The write-back moves the delay in steps of 1/64 sample, so up to 1/128 sample remains after it. For a carrier centred beyond about 87 MHz from the centre of the small build's band, that leaves more than 0.5 degree of phase. The alignment tests use centred carriers. |
