@@ -12,7 +12,13 @@ set boundary [boundary_delays 5.0]
 puts "Boundary launch [lindex $boundary 0] capture [lindex $boundary 1]"
 
 estimate_parasitics -placement
-repair_timing_helper
+# A run whose tree spreads far, as around macros, may need more hold buffers
+# than the repair inserts by default
+set buffer_args {}
+if {[info exists ::env(PNR_HOLD_BUFFER_PERCENT)]} {
+  set buffer_args [list -max_buffer_percent $::env(PNR_HOLD_BUFFER_PERCENT)]
+}
+repair_timing_helper {*}$buffer_args
 
 set result [catch { detailed_placement } message]
 if { $result != 0 } {
