@@ -717,8 +717,11 @@ kcf_dpd_regs              2,518
 ========================  ======
 
 The second lane of the fractional delay filter of the large build is in no
-run, and neither are the stream slices and the wiring of ``kcf_dpd_top``. No
-DPD run has been taken past synthesis.
+run, for the reason given for the interpolator lane. The shell run of
+``kcf_dpd_top`` holds the reset synchronizer, the two stream slices, stage 0,
+the window marker line, the fill counter and the read port of the capture RAMs
+that the alignment and the registers share. Section Results names the DPD runs
+that have been laid out.
 
 Settings
 ========
@@ -836,81 +839,104 @@ RTL, the RAM wrappers or the layout settings in ``syn/pnr`` differed from it.
 Results
 =======
 
-The runs timed with the boundary constraints of section Constraints are given
-in the table below, as printed by ``make pnr-report``. Slack is in ps, the
-cell count leaves out fill and tap cells, and the last column gives the
-smallest and largest clock insertion delay of the run's flops at the BC
-corner.
+The runs laid out on the present layout flow are given in the table below, as
+printed by ``make pnr-report``. Slack is in ps, the cell count leaves out fill
+and tap cells, and the last column gives the smallest and largest clock
+insertion delay of the run's flops at the BC corner.
 
-====================  ============  ===========  =========  ========  ========  ======  ==========  =========  ==========  =========  ==========  =====  =============
-Run                   Unit          Scope        Commit     Cells     Area      Util    WC setup    WC hold    BC setup    BC hold    Unrouted    DRC    BC tree
-                                                                      (um2)
-====================  ============  ===========  =========  ========  ========  ======  ==========  =========  ==========  =========  ==========  =====  =============
-kcf_alloc             kcf_alloc     whole        5336230    5,866     803       46%     626.8       34.7       848.4       26.7       0           0      71.1-83.8
-kcf_excess_back       kcf_excess    shell        5336230    19,879    2,837     41%     448.9       24.6       1206.4      22.3       0           0      88.0-107.3
-kcf_detect_guard      kcf_detect    submodule    5336230    29,690    3,952     44%     435.9       46.3       1000.7      27.6       0           0      105.3-130.0
-kcf_window            kcf_ctrl      submodule    5336230    1,505     180       50%     692.4       37.6       881.1       31.0       0           0      52.1-60.0
-kcf_cpg_sum           kcf_cpg       submodule    5336230    1,972     259       46%     1078.5      35.4       1325.7      28.6       0           0      48.3-60.9
-kcf_excess_mul        kcf_excess    submodule    5336230    4,405     559       41%     331.3       91.6       984.9       30.4       0           0      49.4-63.1
-kcf_fair_math         kcf_fair      submodule    5336230    7,435     944       44%     314.3       33.0       1232.7      22.8       0           0      60.0-74.6
-kcf_excess_recip      kcf_excess    submodule    5336230    8,965     1,190     41%     509.3       64.5       1243.0      27.8       0           0      63.3-81.1
-kcf_synth             kcf_synth     whole        505b8f7    25,420    5,833     41%     419.6       44.0       817.1       18.8       0           0      117.6-159.2
-kcf_regs              kcf_regs      whole        505b8f7    34,495    4,206     44%     531.3       49.0       804.1       24.4       0           0      104.1-135.0
-kcf_fair_loop         kcf_fair      submodule    505b8f7    39,534    4,514     44%     25.5        37.7       528.8       26.4       0           0      97.5-133.6
-====================  ============  ===========  =========  ========  ========  ======  ==========  =========  ==========  =========  ==========  =====  =============
+=======================  =============  =========  =====  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===  ===========
+Run                      Unit           Scope      Build  Commit   Cells   Area    Util  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  BC tree
+                                                                           (um2)
+=======================  =============  =========  =====  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===  ===========
+kcf_alloc                kcf_alloc      whole      large  62ce8df  5,866   803     46%   626.8     34.7     848.4     26.7     0         0    71.1-83.8
+kcf_cancel               kcf_cancel     whole      large  62ce8df  14,678  2,435   42%   262.4     49.9     964.5     12.7     0         0    84.1-123.6
+kcf_fair_shell           kcf_fair       shell      large  9fb509b  14,202  1,688   22%   771.4     36.5     910.3     23.2     0         0    95.6-128.3
+kcf_detect_halfband      kcf_detect     reduced    small  414ee3a  40,498  5,298   42%   379.4     40.9     1158.9    25.6     0         0    120.2-144.2
+kcf_detect_front         kcf_detect     shell      large  b28a734  37,062  4,457   41%   22.5      47.2     811.8     30.6     0         0    100.6-118.7
+kcf_fair_band_fold0      kcf_fair_band  submodule  large  b28a734  9,646   1,735   41%   440.2     59.3     1234.3    9.9      0         0    74.7-93.7
+kcf_fair_band_fold1      kcf_fair_band  submodule  large  b28a734  9,692   1,747   41%   398.6     51.4     1208.0    9.2      0         0    74.8-90.1
+kcf_fair_band_fft_first  kcf_fair_band  submodule  large  b28a734  12,085  2,080   41%   180.2     62.9     943.5     9.3      0         0    79.6-96.9
+kcf_fair_band_fft        kcf_fair_band  submodule  large  621276a  29,284  4,101   41%   295.3     31.2     903.9     28.1     0         0    99.0-123.4
+kcf_fair_band_join       kcf_fair_band  submodule  large  b28a734  9,296   1,225   42%   274.0     24.2     948.0     21.4     0         0    62.6-76.8
+kcf_fair_band_sum        kcf_fair_band  submodule  large  b28a734  19,312  2,437   43%   232.6     37.7     948.0     23.8     0         0    79.0-102.2
+kcf_fair_band_shell      kcf_fair_band  shell      large  b28a734  9,006   1,203   49%   368.4     35.1     707.8     24.1     0         0    65.5-81.5
+kcf_alloc_next           kcf_alloc      whole      large  18682bf  6,501   854     47%   616.8     23.1     845.7     19.8     0         0    45.4-80.7
+kcf_cancel_mid           kcf_cancel     whole      large  18682bf  5,249   1,300   43%   1017.9    21.0     1300.0    12.4     0         0    73.2-93.0
+kcf_cpg_shell            kcf_cpg        shell      large  18682bf  822     168     54%   1251.3    30.0     1398.3    27.7     0         0    62.0-70.4
+kcf_excess_mul_root      kcf_excess     submodule  large  18682bf  4,269   544     41%   279.7     93.2     959.4     31.9     0         0    47.4-56.2
+kcf_excess_mul_thr       kcf_excess     submodule  large  18682bf  2,661   337     42%   333.8     97.5     995.2     32.5     0         0    38.6-43.7
+kcf_ctrl_shell           kcf_ctrl       shell      large  18682bf  22      5       4%    899.8     40.3     972.4     31.1     0         0    31.2-31.9
+kcf_top_shell            kcf_top        shell      large  18682bf  1,920   250     48%   943.4     27.4     992.8     23.7     0         0    57.8-66.2
+kcf_dpd_lut_shell        kcf_dpd_lut    shell      large  b28a734  4,005   5,014   41%   534.5     39.9     815.3     21.7     0         0    96.5-146.2
+kcf_dpd_act_shell        kcf_dpd_act    shell      large  b28a734  26,690  3,700   45%   786.2     28.8     1201.1    27.5     0         0    98.9-121.0
+kcf_dpd_obs_shell        kcf_dpd_obs    shell      large  62ce8df  13,683  13,900  42%   115.4     12.5     751.3     19.3     0         0    142.0-301.1
+kcf_dpd_align_corr_back  kcf_dpd_align  submodule  large  62ce8df  13,001  1,553   43%   630.5     23.0     1135.0    24.6     0         0    81.8-95.0
+kcf_dpd_align_shell      kcf_dpd_align  shell      large  18682bf  9,546   1,173   45%   468.2     25.1     976.2     21.1     0         0    62.5-84.6
+kcf_dpd_regs             kcf_dpd_regs   whole      large  18682bf  3,493   446     48%   548.7     32.9     813.8     27.3     0         0    65.0-75.7
+kcf_dpd_top_shell        kcf_dpd_top    shell      large  18682bf  2,408   316     47%   832.9     29.5     944.3     25.2     0         0    60.5-70.3
+kcf_cpg_gen              kcf_cpg        submodule  large  414ee3a  19,587  3,892   41%   225.7     58.9     1189.9    15.1     0         0    94.7-117.2
+=======================  =============  =========  =====  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===  ===========
 
 Every run in the table passes, with every net routed, no DRC violation and
 positive setup and hold slack at both corners with the boundary delays set on
-the routed tree. The first eight runs read commit 5336230 and the last three
-commit 505b8f7, and the RTL of each run's unit in its commit is that of the
-present RTL. The hook after clock tree synthesis found no hold violation in three runs
-and up to 1,076 endpoints with hold violations in the others, and inserted up
-to 2,035 hold buffers (``kcf_fair_loop``). The setup slack of
-``kcf_fair_loop`` at WC is the smallest of any run (25.5 ps), on a
-combinational path from the input port ``table_active`` to an output port,
-which carries both the 500 ps input delay and the 500 ps output delay of the
-port constraints. In the block that path runs between registers of
-``kcf_fair``.
+the routed tree. The runs read commits 414ee3a to 62ce8df, and the RTL of each
+run's unit in its commit is that of the present RTL. The flow changed between
+them as follows. ``kcf_cpg_gen`` and ``kcf_detect_halfband`` ran before the
+die was sized for the pins, which gives them the same 40% utilization. Their
+sign-off already read the project's constraints. ``kcf_fair_band_fft`` ran
+before shell runs dropped their pass-through ports, so its run kept such ports
+and their buffers. The files of ``kcf_cpg_gen`` were deleted when a later start
+of the same run was stopped, so its row comes from the report printed when it
+finished. The worst setup slack of ``kcf_detect_front`` at WC (22.5 ps) lies on
+a path to an output port that carries the 500 ps output delay of the port
+constraints.
 
-The runs of the table below passed under earlier constraints, with a minimum
-output delay of -20 ps and a minimum input delay of 50 ps, both from the ideal
-edge. They were not rerun with the boundary constraints, so they are not
-signed off under them.
+``kcf_dpd_obs_shell`` first stopped in the hold repair after clock tree
+synthesis, because the repair reached its default limit of buffers (20% of the
+instances) with a worst hold slack of -74.5 ps. The clock tree of its 36
+capture RAM macros spans the die (BC insertion delay 142.0 to 301.1 ps), and
+the boundary delays are referred to its earliest and latest sinks. Its run file
+raises that repair limit to 60% (``PNR_HOLD_BUFFER_PERCENT``), and the run then
+passed. The limit bounds only the repair effort, and the sign-off checks are
+those of every run.
 
-==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
-Run                 Unit        Scope      Commit   Cells   Area    Util  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC
-                                                            (um2)
-==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
-kcf_cancel          kcf_cancel  whole      91c512c  15,897  2,524   44%   206.8     74.8     940.6     14.7     0         0
-kcf_cpg_gen         kcf_cpg     submodule  91c512c  20,305  3,944   41%   222.6     82.1     1182.2    37.0     0         0
-kcf_fair_tap        kcf_top     submodule  bdce009  12,093  2,601   43%   357.6     51.3     1257.5    18.0     0         0
-kcf_excess_rsqrt    kcf_excess  submodule  ee55851  12,199  1,590   41%   430.0     38.6     1240.1    31.6     0         0
-kcf_excess_front    kcf_excess  shell      ab725fe  21,758  2,737   43%   425.1     36.6     911.9     33.1     0         0
-kcf_detect_back     kcf_detect  shell      ab725fe  17,257  2,392   47%   508.9     81.5     1085.6    36.7     0         0
-==================  ==========  =========  =======  ======  ======  ====  ========  =======  ========  =======  ========  ===
+The runs of the table below were not laid out on the present flow. The first
+ten passed under the same boundary constraints with the flow of commits
+5336230 and 505b8f7, whose RTL of each unit is that of the present RTL, with
+the figures given. ``kcf_excess_rsqrt``, ``kcf_excess_front``,
+``kcf_detect_back`` and ``kcf_fair_tap`` passed only under earlier hold
+constraints. The seven DPD runs have not been laid out.
 
-Open runs
-=========
+=========================  ====================================================
+Run                        State
+=========================  ====================================================
+kcf_window                 5336230: WC 692.4 / 37.6, BC 881.1 / 31.0 ps
+kcf_cpg_sum                5336230: WC 1078.5 / 35.4, BC 1325.7 / 28.6 ps
+kcf_excess_mul             5336230: WC 331.3 / 91.6, BC 984.9 / 30.4 ps
+kcf_fair_math              5336230: WC 314.3 / 33.0, BC 1232.7 / 22.8 ps
+kcf_excess_recip           5336230: WC 509.3 / 64.5, BC 1243.0 / 27.8 ps
+kcf_excess_back            5336230: WC 448.9 / 24.6, BC 1206.4 / 22.3 ps
+kcf_detect_guard           5336230: WC 435.9 / 46.3, BC 1000.7 / 27.6 ps
+kcf_synth                  505b8f7: WC 419.6 / 44.0, BC 817.1 / 18.8 ps
+kcf_regs                   505b8f7: WC 531.3 / 49.0, BC 804.1 / 24.4 ps.
+                           A start on the present flow was stopped in routing.
+kcf_fair_loop              505b8f7: WC 25.5 / 37.7, BC 528.8 / 26.4 ps
+kcf_excess_rsqrt           Earlier constraints only (ee55851)
+kcf_excess_front           Earlier constraints only (ab725fe)
+kcf_detect_back            Earlier constraints only (ab725fe)
+kcf_fair_tap               Earlier constraints only (bdce009), before it gained
+                           the difference output
+kcf_dpd_lut_branch         Stopped at 70% of the first detailed routing
+                           iteration, when the machine ran out of memory with
+                           four layout runs at once, at 12 GB for this run
+kcf_dpd_env                Not started
+kcf_dpd_act_branch         Not started
+kcf_dpd_obs_frac           Not started
+kcf_dpd_obs_gain           Started, stopped in placement
+kcf_dpd_align_corr_front   Not started
+kcf_dpd_align_post         Not started
+=========================  ====================================================
 
-The runs in the table below have not finished.
-
-===================  ========================================================================
-Run                  State
-===================  ========================================================================
-kcf_cancel,          Passed under earlier constraints only (table above).
-kcf_cpg_gen,
-kcf_fair_tap,
-kcf_excess_rsqrt,
-kcf_excess_front,
-kcf_detect_back
-kcf_fair_shell       Not started.
-kcf_detect_front     Not started.
-kcf_detect_halfband  Not started.
-kcf_fair_band        No run files. The unit has 109,521 cells in its unit synthesis of the
-                     large build and needs runs of its FFT, fold and sum submodules and a
-                     shell.
-kcf_dpd_*            Run files for every DPD unit (section DPD layout runs), none started.
-===================  ========================================================================
-
-No setup failure has been found in layout. ``make pnr`` as a whole has not
-passed.
+The slack pairs give setup and hold. ``make pnr`` as a whole has not passed in
+one run, because these runs were not laid out on the present flow. No run of
+the present flow has failed its sign-off.

@@ -216,41 +216,69 @@ whose RTL of that unit is the same. The worst path of kcf_ctrl starts at the
 input port table_active with the 500 ps input delay. Every path meets the clock
 with no failing endpoint.
 
-The block is laid out unit by unit with the OpenROAD flow (`make pnr`), from
-one config and one SDC, at corners WC and BC. A unit over 40,000 cells is laid
-out as its submodules and as shell runs of its own logic, and the
-interpolator of kcf_detect runs at the size of the small build. The runs, their
-scopes and what no run covers are given in Kohima-CFR Synthesis, Timing and
-Layout, section Layout. Hold across a unit boundary is split 25 ps after the
-clock edge at the flops, with the minimum input delay referred to the run's
-earliest flop and the minimum output delay to its latest, so every run is
-timed on its own clock tree (same document, section Constraints). The table
-below holds every run timed with these constraints, as printed by
-`make pnr-report`, with slack in ps and the smallest and largest clock
-insertion delay of the run's flops at the BC corner.
+Both blocks are laid out unit by unit with the OpenROAD flow (`make pnr`),
+from one config and one SDC, at corners WC and BC. `make pnr` takes every run
+through the flow two at a time, goes on after a failure, and then prints the
+table of results and fails if any run failed in the flow, is missing, or has
+an unrouted net, a DRC violation or a negative setup or hold slack at either
+corner. A unit over 40,000 cells is laid out as its submodules and as shell
+runs of its own logic. The interpolator of kcf_detect and the fractional delay
+filter of kcf_dpd_obs run at the size of the small build, which holds one of
+their two lanes. Every other module of both blocks has a run, either itself
+or as a copy with the same parameters. The die of a run is sized for its pins
+where 40% utilization would leave too short an edge. A shell run drops the
+ports that only pass a net between two submodules, because they hold no logic.
+The runs, their scopes and what no run covers are given in Kohima-CFR
+Synthesis, Timing and Layout, section Layout. Hold across a unit boundary is
+split 25 ps after the clock edge at the flops, with the minimum input delay
+referred to the run's earliest flop and the minimum output delay to its
+latest, so every run is timed on its own clock tree (same document, section
+Constraints). The table below holds every run laid out on the present layout
+flow, as printed by `make pnr-report`, with slack in ps and the smallest and
+largest clock insertion delay of the run's flops at the BC corner.
 
-| Run | Unit | Scope | Commit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | BC tree |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| kcf_alloc | kcf_alloc | whole | 5336230 | 5,866 | 803 um2 | 46% | 626.8 | 34.7 | 848.4 | 26.7 | 0 | 71.1-83.8 |
-| kcf_excess_back | kcf_excess | shell | 5336230 | 19,879 | 2,837 um2 | 41% | 448.9 | 24.6 | 1206.4 | 22.3 | 0 | 88.0-107.3 |
-| kcf_detect_guard | kcf_detect | submodule | 5336230 | 29,690 | 3,952 um2 | 44% | 435.9 | 46.3 | 1000.7 | 27.6 | 0 | 105.3-130.0 |
-| kcf_window | kcf_ctrl | submodule | 5336230 | 1,505 | 180 um2 | 50% | 692.4 | 37.6 | 881.1 | 31.0 | 0 | 52.1-60.0 |
-| kcf_cpg_sum | kcf_cpg | submodule | 5336230 | 1,972 | 259 um2 | 46% | 1078.5 | 35.4 | 1325.7 | 28.6 | 0 | 48.3-60.9 |
-| kcf_excess_mul | kcf_excess | submodule | 5336230 | 4,405 | 559 um2 | 41% | 331.3 | 91.6 | 984.9 | 30.4 | 0 | 49.4-63.1 |
-| kcf_fair_math | kcf_fair | submodule | 5336230 | 7,435 | 944 um2 | 44% | 314.3 | 33.0 | 1232.7 | 22.8 | 0 | 60.0-74.6 |
-| kcf_excess_recip | kcf_excess | submodule | 5336230 | 8,965 | 1,190 um2 | 41% | 509.3 | 64.5 | 1243.0 | 27.8 | 0 | 63.3-81.1 |
-| kcf_synth | kcf_synth | whole | 505b8f7 | 25,420 | 5,833 um2 | 41% | 419.6 | 44.0 | 817.1 | 18.8 | 0 | 117.6-159.2 |
-| kcf_regs | kcf_regs | whole | 505b8f7 | 34,495 | 4,206 um2 | 44% | 531.3 | 49.0 | 804.1 | 24.4 | 0 | 104.1-135.0 |
-| kcf_fair_loop | kcf_fair | submodule | 505b8f7 | 39,534 | 4,514 um2 | 44% | 25.5 | 37.7 | 528.8 | 26.4 | 0 | 97.5-133.6 |
+| Run | Unit | Scope | Build | Commit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | BC tree |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| kcf_alloc | kcf_alloc | whole | large | 62ce8df | 5,866 | 803 um2 | 46% | 626.8 | 34.7 | 848.4 | 26.7 | 0 | 71.1-83.8 |
+| kcf_cancel | kcf_cancel | whole | large | 62ce8df | 14,678 | 2,435 um2 | 42% | 262.4 | 49.9 | 964.5 | 12.7 | 0 | 84.1-123.6 |
+| kcf_fair_shell | kcf_fair | shell | large | 9fb509b | 14,202 | 1,688 um2 | 22% | 771.4 | 36.5 | 910.3 | 23.2 | 0 | 95.6-128.3 |
+| kcf_detect_halfband | kcf_detect | reduced | small | 414ee3a | 40,498 | 5,298 um2 | 42% | 379.4 | 40.9 | 1158.9 | 25.6 | 0 | 120.2-144.2 |
+| kcf_detect_front | kcf_detect | shell | large | b28a734 | 37,062 | 4,457 um2 | 41% | 22.5 | 47.2 | 811.8 | 30.6 | 0 | 100.6-118.7 |
+| kcf_fair_band_fold0 | kcf_fair_band | submodule | large | b28a734 | 9,646 | 1,735 um2 | 41% | 440.2 | 59.3 | 1234.3 | 9.9 | 0 | 74.7-93.7 |
+| kcf_fair_band_fold1 | kcf_fair_band | submodule | large | b28a734 | 9,692 | 1,747 um2 | 41% | 398.6 | 51.4 | 1208.0 | 9.2 | 0 | 74.8-90.1 |
+| kcf_fair_band_fft_first | kcf_fair_band | submodule | large | b28a734 | 12,085 | 2,080 um2 | 41% | 180.2 | 62.9 | 943.5 | 9.3 | 0 | 79.6-96.9 |
+| kcf_fair_band_fft | kcf_fair_band | submodule | large | 621276a | 29,284 | 4,101 um2 | 41% | 295.3 | 31.2 | 903.9 | 28.1 | 0 | 99.0-123.4 |
+| kcf_fair_band_join | kcf_fair_band | submodule | large | b28a734 | 9,296 | 1,225 um2 | 42% | 274.0 | 24.2 | 948.0 | 21.4 | 0 | 62.6-76.8 |
+| kcf_fair_band_sum | kcf_fair_band | submodule | large | b28a734 | 19,312 | 2,437 um2 | 43% | 232.6 | 37.7 | 948.0 | 23.8 | 0 | 79.0-102.2 |
+| kcf_fair_band_shell | kcf_fair_band | shell | large | b28a734 | 9,006 | 1,203 um2 | 49% | 368.4 | 35.1 | 707.8 | 24.1 | 0 | 65.5-81.5 |
+| kcf_alloc_next | kcf_alloc | whole | large | 18682bf | 6,501 | 854 um2 | 47% | 616.8 | 23.1 | 845.7 | 19.8 | 0 | 45.4-80.7 |
+| kcf_cancel_mid | kcf_cancel | whole | large | 18682bf | 5,249 | 1,300 um2 | 43% | 1017.9 | 21.0 | 1300.0 | 12.4 | 0 | 73.2-93.0 |
+| kcf_cpg_shell | kcf_cpg | shell | large | 18682bf | 822 | 168 um2 | 54% | 1251.3 | 30.0 | 1398.3 | 27.7 | 0 | 62.0-70.4 |
+| kcf_excess_mul_root | kcf_excess | submodule | large | 18682bf | 4,269 | 544 um2 | 41% | 279.7 | 93.2 | 959.4 | 31.9 | 0 | 47.4-56.2 |
+| kcf_excess_mul_thr | kcf_excess | submodule | large | 18682bf | 2,661 | 337 um2 | 42% | 333.8 | 97.5 | 995.2 | 32.5 | 0 | 38.6-43.7 |
+| kcf_ctrl_shell | kcf_ctrl | shell | large | 18682bf | 22 | 5 um2 | 4% | 899.8 | 40.3 | 972.4 | 31.1 | 0 | 31.2-31.9 |
+| kcf_top_shell | kcf_top | shell | large | 18682bf | 1,920 | 250 um2 | 48% | 943.4 | 27.4 | 992.8 | 23.7 | 0 | 57.8-66.2 |
+| kcf_dpd_lut_shell | kcf_dpd_lut | shell | large | b28a734 | 4,005 | 5,014 um2 | 41% | 534.5 | 39.9 | 815.3 | 21.7 | 0 | 96.5-146.2 |
+| kcf_dpd_act_shell | kcf_dpd_act | shell | large | b28a734 | 26,690 | 3,700 um2 | 45% | 786.2 | 28.8 | 1201.1 | 27.5 | 0 | 98.9-121.0 |
+| kcf_dpd_obs_shell | kcf_dpd_obs | shell | large | 62ce8df | 13,683 | 13,900 um2 | 42% | 115.4 | 12.5 | 751.3 | 19.3 | 0 | 142.0-301.1 |
+| kcf_dpd_align_corr_back | kcf_dpd_align | submodule | large | 62ce8df | 13,001 | 1,553 um2 | 43% | 630.5 | 23.0 | 1135.0 | 24.6 | 0 | 81.8-95.0 |
+| kcf_dpd_align_shell | kcf_dpd_align | shell | large | 18682bf | 9,546 | 1,173 um2 | 45% | 468.2 | 25.1 | 976.2 | 21.1 | 0 | 62.5-84.6 |
+| kcf_dpd_regs | kcf_dpd_regs | whole | large | 18682bf | 3,493 | 446 um2 | 48% | 548.7 | 32.9 | 813.8 | 27.3 | 0 | 65.0-75.7 |
+| kcf_dpd_top_shell | kcf_dpd_top | shell | large | 18682bf | 2,408 | 316 um2 | 47% | 832.9 | 29.5 | 944.3 | 25.2 | 0 | 60.5-70.3 |
+| kcf_cpg_gen | kcf_cpg | submodule | large | 414ee3a | 19,587 | 3,892 um2 | 41% | 225.7 | 58.9 | 1189.9 | 15.1 | 0 | 94.7-117.2 |
 
-The first eight runs read commit 5336230 and the last three commit 505b8f7,
-and the RTL of each run's unit is that of this commit. Every run in the table
-passes, with every net routed, no DRC violation and positive setup and hold
-slack at both corners. kcf_cancel, kcf_cpg_gen, kcf_fair_tap,
-kcf_excess_rsqrt, kcf_excess_front and kcf_detect_back passed only under the
-earlier constraints (minimum input delay 50 ps and minimum output delay -20 ps
-from the ideal edge) and are listed under Known issues with their figures, so
-`make pnr` as a whole has not passed.
+Every run in the table passes, with every net routed, no DRC violation and
+positive setup and hold slack at both corners. The runs read commits 414ee3a
+to 62ce8df, and the RTL of each run's unit is that of this commit. The row of
+kcf_cpg_gen comes from the report printed when its run finished, because its
+files were later deleted. Twenty-one runs were not laid out on the present
+flow, so `make pnr` as a whole has not passed in one run. They are listed
+under Known issues and in the same document, section Results.
+
+A release also runs the netlist checks of the requirements, which `make pnr`
+does not run: `make synth SYN_BUILD=small`, then `make gate-x`,
+`make gate-sim`, `make gate-x-large`, `make gate-dpd-x-small`,
+`make gate-dpd-x-large` and `make gate-dpd-sim-small`.
 
 Verification figures, each from the make target named:
 
@@ -425,11 +453,10 @@ other failure, such as a mismatch against the model, an assertion or a stop.
 | Injected-noise estimate built from the port signals | The requirements describe the estimate as the sum of abs(c)^2 w_k^2 E_k. The block measures the energy it injects as the delay-matched difference of input and output, which also counts overlapping pulses and output saturation, and shares it among the carriers by the power spectrum of that difference in each carrier's band, because the share w_k^2 E_k does not follow where the clipping noise lands on carriers of unequal power (Kohima-CFR Verification Plan, section EVM estimate study). Each prototype slot therefore carries the occupied width of its carrier (SLOT_WIDTH). The choice is described in the Design Review, sections Injected-energy estimate and Band estimate of the EVM. |
 | Peaks inside one guard window in later iterations | The requirements describe the allocator as merging every peak inside one guard window. The first iteration does so. From the second iteration on, a peak that the guard passes over starts its own pulse while more than three generators are free, and only peaks within four positions of a start are merged, because peaks that the guard left unstarted were one of the two main causes of the PAPR residual on band-filling carriers (Verification Plan, section PAPR residual study). |
 | Sum of the log weights with a carrier at a bound | An update without a clamp keeps the sum of the log weights of the carriers in use exactly. When the first clamp holds a carrier at FAIR_FLOOR or FAIR_CEILING, the second clamp takes back that carrier's share of the recentring shift, so the sum moves and the move stays after the carrier leaves the bound (Carrier weights, Controller). With the reset bounds this needs one carrier more than 4 (log2) from the mean of the carriers in use, a weight ratio above 64 with three carriers. A silent carrier then keeps a larger share of the pulse than before, 34.6% instead of 25% in a model case of three carriers in use that needed a ratio of 128 and then equal weights. |
-| Layout runs not finished | Six runs passed only under the earlier hold constraints (minimum input delay 50 ps, minimum output delay -20 ps, from the ideal edge) and were not rerun with the boundary constraints: kcf_cancel (BC hold 14.7 ps then), kcf_cpg_gen (37.0), kcf_fair_tap (18.0, before it gained the difference output), kcf_excess_rsqrt (31.6), kcf_excess_front (33.1) and kcf_detect_back (36.7). kcf_detect_front, kcf_detect_halfband and kcf_fair_shell have not been started. kcf_fair_band, the band estimate unit (109,521 cells in its unit synthesis of the large build), has no layout run yet, and needs runs of its FFTs, folds and sums and a shell. So kcf_detect, kcf_fair and kcf_fair_band have not been laid out in full. Runs go two at a time, because a run of 20,000 to 40,000 cells takes up to 11 GB in detailed routing. |
-| Layout coverage | The three narrower multipliers of kcf_excess, kcf_fair_band, the second interpolator lane of the large build, the two stream slices and the wiring of kcf_top and kcf_iteration are in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. Hold across a unit boundary holds in the block only if the block's clock tree reaches both units with no more skew than each run's own tree, and that tree is not built. |
+| Layout runs not laid out on the present flow | Ten runs passed under the present boundary constraints with the flow of commits 5336230 and 505b8f7 and were not laid out again: kcf_window, kcf_cpg_sum, kcf_excess_mul, kcf_fair_math, kcf_excess_recip, kcf_excess_back, kcf_detect_guard, kcf_synth, kcf_regs and kcf_fair_loop (WC setup 25.5 ps, the smallest). Four passed only under the earlier hold constraints: kcf_excess_rsqrt, kcf_excess_front, kcf_detect_back and kcf_fair_tap. Seven DPD runs have not been laid out: kcf_dpd_env, kcf_dpd_lut_branch, kcf_dpd_act_branch, kcf_dpd_obs_frac, kcf_dpd_obs_gain, kcf_dpd_align_corr_front and kcf_dpd_align_post. kcf_dpd_lut_branch was stopped at 70% of its first detailed routing iteration at 12 GB, when the machine ran out of memory with four layout runs at once. So `make pnr` as a whole has not passed in one run, and kcf_dpd_env, kcf_dpd_lut, kcf_dpd_act, kcf_dpd_obs and kcf_dpd_align are not laid out in full (Synthesis, Timing and Layout, section Results). |
+| Layout coverage | The second lane of the interpolator of kcf_detect and of the fractional delay filter of kcf_dpd_obs in the large build are in no run, because each pair of lanes shares one output port and its tap registers, so the runs are of the small build. The wiring of kcf_top, kcf_iteration and kcf_dpd_top between their units is in no run, and a path that crosses the cut of a shell run is timed only as two estimates with the block's port delays. Hold across a unit boundary holds in the block only if the block's clock tree reaches both units with no more skew than each run's own tree, and that tree is not built. |
 | Gate-level simulation | One shortened smoke test (smoke_short) and the reset checks ran on the CFR netlists, and on the DPD netlists the reset checks of both builds and one shortened smoke test (gate_smoke) on the small build. The reset check of the large DPD netlist ran on the present RTL. The CFR netlists that were checked predate the present kcf_fair_loop_dp, kcf_synth, kcf_regs and reset synchronizer, and the small DPD netlist predates the disarm command and the write fields without reset of the capture memories and tables, whose flops without reset only a run from X on the netlist can show to leave every control output known. The large CFR netlist of the present RTL was written by `make synth` but not simulated. The large CFR netlist was last checked before the band estimate path, and gate_smoke has not run on the large DPD netlist, because it needs two to three hours at about 1.5 to 2 cycles per second. No other test, and no simulation with back-annotated delays, ran on a netlist. In Icarus an unwritten table entry of a disabled DPD branch makes the output X, although the branch's sample is zero, so the DPD smoke test writes zeros into those tables first. |
 | DPD planted faults run before their table was committed | The first run of DPD rows 39 to 54 started about 14 minutes before the drawn rows were committed. The committed rows are those of the draw without change. |
-| DPD layout | kcf_dpd_lut and kcf_dpd_act are split into one module per branch (kcf_dpd_lut_branch, kcf_dpd_act_branch), and every DPD unit has layout runs of 2,518 to 32,253 cells from the flow's synthesis (make pnr, runs kcf_dpd_*), but no DPD run has been laid out yet, because the layout slots went to the CFR runs. Whether placement accepts the escaped port names of the DPD shell runs is untested. |
 | DPD alignment phase for carriers far from the centre | The write-back moves the delay in steps of 1/64 sample, so up to 1/128 sample remains after it. For a carrier centred beyond about 87 MHz from the centre of the small build's band, that leaves more than 0.5 degree of phase. The alignment tests use centred carriers. |
 | Uplink PIM canceller not built | The requirements name a multi-carrier uplink PIM canceller as a companion block, usable alone. The repository holds no RTL, test or document for it. |
 | Receive-path monitor not built | The requirements name a per-carrier power and EVM monitor for the receive path as a companion block, usable alone. The repository holds no RTL, test or document for it. |
