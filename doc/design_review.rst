@@ -594,3 +594,101 @@ table below.
      - Each run names its constraints, and ``make pnr-report`` fails a run
        that was not timed with the boundary constraints.
      - ``make pnr-report``
+
+*******************************************************
+Layout and synthesis sign-off
+*******************************************************
+
+The layout flow was changed so that every run fits its pins and ``make synth``
+and ``make pnr`` cover both blocks. The changes were given to a reviewer
+before the layout runs that depend on them, and its cases are listed in the
+table below with L1 to L10. L11 and L12 were found by the layout runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A run started again in an existing folder kept its old floorplan,
+       because the flow's floorplan step does not depend on the settings.
+     - High
+     - ``make pnr-unit-<run>`` starts from an empty folder.
+     - ``make pnr``
+   * - L2
+     - A small run whose die is sized by its pins (220 pins around 1.5 um2)
+       lost about 62 pin positions to the corners and failed pin placement.
+     - Low
+     - 2 um more on each die side, and a core of at least 10.8 um.
+     - ``syn/pnr/utilization.py``
+   * - L3
+     - A slack of -0.04 ps was written as -0.0 and passed the report.
+     - Medium
+     - The sign-off writes the slack to 1 fs.
+     - ``make pnr-report``
+   * - L4
+     - The sign-off read the constraints that the flow writes out, so a
+       flow step or hook that changed them would reach the sign-off.
+     - Medium
+     - The sign-off reads ``syn/pnr/kcf.sdc`` itself. No check of unclocked
+       endpoints was added.
+     - ``syn/pnr/corners.tcl``
+   * - L5
+     - A run file left out of the runs of ``make pnr`` would pass unseen.
+     - Medium
+     - The report fails on a run file that is not among the runs, and every
+       module of both blocks now has a run (Synthesis, Timing and Layout,
+       section Layout).
+     - ``make pnr-report``
+   * - L6
+     - The synthesis constraints held a false path through every net that
+       reaches a reset pin, which also removed the data paths of the port
+       gates and the observation valid that read the synchronized reset.
+     - High
+     - A copy of the synchronized reset from its own flop gates the ports,
+       and the exception is removed.
+     - ``make synth``, every top-level test
+   * - L7
+     - Two runs of 40,000 cells at once could exceed the memory of a 24 GB
+       machine.
+     - Medium
+     - Runs over 30,000 cells take a lock and never overlap.
+     - ``make pnr``
+   * - L8
+     - ``make pnr`` runs none of the netlist checks of the requirements.
+     - Low
+     - Not changed. The README names the targets that a release runs.
+     - README
+   * - L9
+     - The cell count of a run read the first module of the synthesis
+       statistics, which would undercount a hierarchical netlist.
+     - Low
+     - The die sizing requires exactly one module. The cell check of
+       ``make pnr-unit-<run>`` is unchanged and relies on the flow's flat
+       synthesis.
+     - ``syn/pnr/utilization.py``
+   * - L10
+     - ``run.txt`` did not mark uncommitted changes to the layout settings.
+     - Low
+     - The plus sign also covers ``syn/pnr``.
+     - ``make pnr-unit-<run>``
+   * - L11
+     - ``kcf_fair_shell`` and ``kcf_dpd_lut_shell`` ran out of hold buffers
+       after clock tree synthesis. Most of their ports only passed a net
+       between two submodules, and each such wire was timed against the
+       run's own tree at both ends.
+     - Medium
+     - Shell runs drop the output bits that are input bits and the inputs
+       left unused.
+     - ``make pnr``
+   * - L12
+     - ``kcf_dpd_obs_shell`` ran out of hold buffers with the default repair
+       limit, because the clock tree of its 36 RAM macros spans the die.
+     - Medium
+     - Its run file raises the repair limit to 60% of the instances. The
+       sign-off checks are unchanged.
+     - ``make pnr``
